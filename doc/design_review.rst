@@ -1,0 +1,130 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had
+only the requirements and the plan. A second reading of the plan added the
+key-port and abort cases at the end of the table. Each row gives the failing
+case, its severity, the fix and the test or run that covers it. A cover entry
+marked "planned" names a test that does not exist yet, and the known-issues
+list carries it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - 1
+     - XGCD(2, 255) at W = 8 forms y + 4*255 = 1020 before the shift, which
+       wraps in a W + 3 bit pair, so a valid job fails the identity.
+     - high
+     - Bezout pairs are W + 4 bits, and the 5*b0 and 5*a0 bounds are stated
+       in the algorithm note.
+     - Model bound checks (``make test``, model unit tests), core vectors
+       ``corners`` and ``w8_all`` (``make test``), invariant proof
+       (``make formal``).
+   * - 2
+     - XGCD(3, 4) swaps the operands in staging, and without the swap-back
+       b_a and b_b come out exchanged. INV(3 mod 8) returns 7.
+     - high
+     - A swap bit travels with the job. POST 2 writes the lanes in swapped
+       order, POST 3 normalizes the coefficient of the value being inverted,
+       and the checker pairs the core's operands with the core's
+       coefficients.
+     - Core vectors ``corners`` and top test ``swap_cases``.
+   * - 3
+     - A secret INV of k = 0 or with gcd(k, n) = 3 wrote ZERO_OPERAND or
+       NOT_INVERTIBLE and a data-dependent iteration count to memory.
+     - medium
+     - A secret record carries only DONE, KEY_ERROR, ABORTED or FAULT and a
+       zero count. The operand status goes on the key result stream only.
+     - Planned (key unit not built). Secret descriptors end with KEY_ERROR
+       until then.
+   * - 4
+     - Context A's long constant-time job followed by twelve invalid
+       descriptors filled a shared reorder table, and context B stopped.
+     - medium
+     - A per-context credit of J jobs, reserved before fetch, and reorder
+       storage of J records per context. Invalid descriptors take a credit.
+     - Top test ``credit_isolation`` and ring unit test.
+   * - 5
+     - A constant-time job with a zero operand ran on substitute operands
+       while the checker used the received ones, so it reran and ended as
+       FAULT with a data-dependent cycle count.
+     - high
+     - The checker uses the operands the core used, and an operand-value
+       status never causes a rerun.
+     - Core test ``ct_cycles`` and top test ``ct_sequence``.
+   * - 6
+     - After a reset in mid secret job the old secret stayed in the core and
+       the RAMs, and a cut key stream put later secret jobs out of step.
+     - high
+     - A clearing sweep after reset before any dispatch or debug access. The
+       AXI and key-port partners must be reset with the engine.
+     - Top test ``reset_traffic`` (reset in mid traffic, access in the first
+       cycles after reset). The secret part is planned.
+   * - 7
+     - A halted core was given a secret job, after which debug access was
+       refused and both contexts stopped.
+     - medium
+     - Halt and step act only while debug is permitted, the core resumes
+       when permission drops, no secret job is staged on a halted core, and
+       abort wins over halt.
+     - Planned (debug not built).
+   * - 8
+     - The target campaigns at W = 1,024 do not fit the ten-minute test run.
+     - medium
+     - ``make perf`` and ``make faults`` run them on a core harness, sharded
+       by seed. ``make test`` keeps to W = 64 and 256 and small samples.
+     - Planned (``make perf``, ``make faults``).
+   * - 9
+     - An upset of the zero flag or the constant-time counter ends the run
+       early with a result that still passes the identity.
+     - medium
+     - The zero detect is recomputed at POST entry, and the zero flag and the
+       iteration counter are kept in two compared copies.
+     - Planned (``make faults``).
+   * - 10
+     - Seeded random sets peak near 1.14*w and cannot set the constant-time
+       bound.
+     - medium
+     - N_ct(w) comes from exhaustive runs at small widths and an adversarial
+       search, with its margin stated.
+     - ``make nct``.
+   * - 11
+     - With three secret jobs waiting on the key port, a missing last on
+       job A's final word lets C's words be taken as B's, so B completes
+       with C's secret.
+     - high
+     - Every key request carries an ID that each operand word returns.
+       Words are routed by ID, and a word count that disagrees with last
+       ends only that job with KEY_ERROR.
+     - Specified in the interface. Planned (key unit not built).
+   * - 12
+     - A key manager that accepts requests and sends no words lets one
+       context's secret jobs take every staging slot, and abort cannot free
+       them.
+     - high
+     - A per-request timeout (KEY_TIMEOUT). Timeout or abort ends the job,
+       frees its slot and drops late words by ID.
+     - Specified in the interface. Planned (key unit not built).
+   * - 13
+     - Sixteen posted jobs, eight fetched, then an abort. If fetch later
+       resumes at the old head, cancelled descriptors run into buffers that
+       software has reused.
+     - high
+     - A finished abort moves the submission head to the tail. Skipped
+       descriptors get no record, and doorbells are refused while the
+       abort runs.
+     - Top test ``abort_staged`` and ring unit test.
+   * - 14
+     - Two secret jobs on one handle finish on two cores, or one of them is
+       aborted, and the key manager cannot tell which result is which.
+     - medium
+     - The request ID is carried on the result stream, and every accepted
+       request gets exactly one result packet, status only when the job
+       failed.
+     - Specified in the interface. Planned (key unit not built).

@@ -1,0 +1,308 @@
+Microarchitecture
+=================
+
+The engine is one synchronous block on ``clk_i`` with one reset, ``rst_ni``.
+``slx_top`` instantiates one ``slx_regs``, one ``slx_ring``, one ``slx_dma``,
+one ``slx_cpl``, one ``slx_key`` and, per core, one ``slx_stage`` and one
+``slx_core``. ``slx_core`` is structural and holds ``slx_seq``, ``slx_red``,
+``slx_ctl``, ``slx_cpa`` and ``slx_chk``. Shared types are in ``slx_pkg`` and
+``slx_axi_pkg``.
+
+::
+
+             AXI4-Lite                     AXI4 master
+                 |                              |
+            +---------+   cfg/status   +-----------------+
+            |slx_regs |<-------------->|    slx_ring     |--desc reads--+
+            +---------+                +-----------------+              |
+                 ^ irq events             | dispatch   | error jobs     v
+                 |                        v            |          +---------+
+            +---------+  result slots  +-------+       |          | slx_dma |
+            | slx_cpl |<---------------|slx_core|<-+   |          +---------+
+            +---------+                +-------+   |   |            ^    ^
+                 ^ |                      ^  words |   |   operand  |    |
+                 | +--result/record writes|------------+---reads----+    |
+                 |                   +---------+                         |
+                 +--- notices ------>|slx_stage|-------------------------+
+                                     +---------+
+
+Handshakes are valid/ready unless a port says it has no ready. A transfer
+happens in a cycle where both are high. Valid never waits for ready, and
+valid and payload are held until the transfer.
+
+Job flow
+--------
+
+1. ``slx_regs`` holds the software-owned indices (submission tail, completion
+   head) and the context configuration. ``slx_ring`` holds the engine-owned
+   indices (submission head, completion tail) and the context state, and the
+   two exchange them as ``slx_ctx_cfg_t`` and ``slx_ctx_status_t`` vectors.
+2. ``slx_ring`` picks a context by weighted round-robin among those that are
+   active, have a posted descriptor, a free completion slot and a free credit.
+   It reserves the slot (``cq_reserved`` advances) and then fetches the
+   64-byte descriptor as one four-beat read of client 0. Up to four
+   descriptor fetches may be outstanding.
+3. Each descriptor is validated. A valid job is dispatched as an
+   ``slx_job_t`` to a stage with a free slot. An invalid one is sent to
+   ``slx_cpl`` on the error path with its status. Dispatch order within a
+   context is fetch order.
+4. ``slx_stage`` reads both operands (client ``1 + core``), checks them, and
+   offers the staged job to its core. The core takes it, streams the stripped
+   and swapped words out of the slot, runs, writes its results into a result
+   slot of ``slx_cpl`` and releases the stage slot.
+5. ``slx_cpl`` writes the result data, waits for every write response, and
+   posts the record in sequence order for the context. After the record's
+   own response it sends a notice to ``slx_ring``, which advances the
+   completion tail, and raises the interrupt event.
+
+Post-reset sweep
+----------------
+
+Datapath registers and RAMs are not reset. After reset every unit with such
+state clears it and then raises its ``clear_done_o``. ``slx_top`` ANDs these
+into ``sweep_done``. ``slx_ring`` dispatches nothing and ``slx_regs`` refuses
+debug access until it is high. The sweep takes at most 64 cycles plus the
+depth of the largest RAM.
+
+Unit ports
+----------
+
+The lists below are the contract between units. ``NC`` is ``NUM_CORES`` and
+``NX`` is ``NUM_CTX``. Every unit also has ``clk_i`` and ``rst_ni``.
+
+slx_regs
+~~~~~~~~
+
+.. code-block:: systemverilog
+
+   input  axil_req_t                   axil_req_i,
+   output axil_rsp_t                   axil_rsp_o,
+   output slx_ctx_cfg_t    [NX-1:0]    cfg_o,
+   input  slx_ctx_status_t [NX-1:0]    status_i,
+   output logic            [NX-1:0]    abort_o,        // pulse, accepted abort write
+   output logic            [NX-1:0]    bad_pointer_o,  // pulse, refused doorbell or head
+   input  logic            [NX-1:0]    irq_done_i,     // pulse per completion interrupt event
+   input  logic            [NX-1:0]    irq_error_i,    // pulse per context error
+   input  logic                        count_done_i,   // pulse per record posted
+   input  logic                        count_error_i,  // pulse per record with status not DONE
+   input  logic                        count_fault_i,
+   input  logic                        count_rerun_i,
+   input  logic            [NC-1:0]    core_busy_i,
+   input  logic                        sweep_done_i,
+   input  logic                        debug_en_i,     // synchronized strap
+   output logic            [7:0]       coal_count_o,
+   output logic            [15:0]      coal_timeout_o,
+   output logic            [31:0]      key_timeout_o,
+   output logic                        lock_o,
+   output logic                        irq_o
+
+slx_ring
+~~~~~~~~
+
+.. code-block:: systemverilog
+
+   input  slx_ctx_cfg_t    [NX-1:0]    cfg_i,
+   output slx_ctx_status_t [NX-1:0]    status_o,
+   input  logic            [NX-1:0]    abort_req_i,
+   input  logic            [NX-1:0]    bad_pointer_i,
+   input  logic                        sweep_done_i,
+   output logic            [NX-1:0]    abort_o,        // level, context is aborting
+   // descriptor reads, DMA read client 0
+   output logic                        rd_req_valid_o,
+   output dma_rd_req_t                 rd_req_o,
+   input  logic                        rd_req_ready_i,
+   input  logic                        rd_beat_valid_i, // no ready
+   input  dma_rd_beat_t                rd_beat_i,
+   // dispatch to the stages
+   output logic            [NC-1:0]    disp_valid_o,
+   output slx_job_t                    disp_job_o,
+   input  logic            [NC-1:0]    disp_ready_i,
+   // invalid and aborted descriptors to slx_cpl
+   output logic                        err_valid_o,
+   output slx_job_t                    err_job_o,      // status set
+   input  logic                        err_ready_i,
+   // completion notices from slx_cpl, no ready
+   input  logic                        notice_valid_i,
+   input  logic            [3:0]       notice_ctx_i,
+   input  logic                        record_error_valid_i,
+   input  logic            [3:0]       record_error_ctx_i
+
+``disp_valid_o`` has at most one bit set. ``status_o.idle`` is high when
+``cq_tail == cq_reserved``. A context leaves ABORTING when it is idle, and
+then its submission head jumps to the tail.
+
+slx_dma
+~~~~~~~
+
+.. code-block:: systemverilog
+
+   output axi_req_t                    axi_req_o,
+   input  axi_rsp_t                    axi_rsp_i,
+   // read clients, 0 is slx_ring and 1 + c is the stage of core c
+   input  logic            [NR-1:0]    rd_req_valid_i,
+   input  dma_rd_req_t     [NR-1:0]    rd_req_i,
+   output logic            [NR-1:0]    rd_req_ready_o,
+   output logic                        rd_beat_valid_o,  // broadcast, no ready
+   output dma_rd_beat_t                rd_beat_o,
+   // write client, slx_cpl
+   input  logic                        wr_req_valid_i,
+   input  dma_wr_req_t                 wr_req_i,
+   output logic                        wr_req_ready_o,
+   input  logic                        wr_data_valid_i,
+   input  logic            [127:0]     wr_data_i,
+   output logic                        wr_data_ready_o,
+   output logic                        wr_done_valid_o,  // no ready, request order
+   output dma_wr_done_t                wr_done_o
+
+``NR = 1 + NC``. The DMA uses ID 0 on both directions, so responses come
+back in issue order. It splits a request into bursts of at most 16 beats
+that never cross 4 KiB, keeps at most eight bursts outstanding per
+direction, and returns every beat of every read burst to its client, error
+beats included. Write data beats of a request follow its acceptance, in
+request order, with all strobes set. ``wr_done`` comes after the last write
+response of the request.
+
+slx_stage
+~~~~~~~~~
+
+.. code-block:: systemverilog
+
+   // parameters W, NUM_CTX, ClientId (= 1 + core index)
+   output logic                        clear_done_o,
+   input  logic                        disp_valid_i,
+   input  slx_job_t                    disp_job_i,
+   output logic                        disp_ready_o,     // a slot is free
+   input  logic            [NX-1:0]    abort_i,
+   // operand reads
+   output logic                        rd_req_valid_o,
+   output dma_rd_req_t                 rd_req_o,
+   input  logic                        rd_req_ready_i,
+   input  logic                        rd_beat_valid_i,  // filter on client
+   input  dma_rd_beat_t                rd_beat_i,
+   // core side
+   output logic                        job_valid_o,      // oldest full slot
+   output slx_staged_t                 job_o,
+   input  logic                        job_take_i,
+   input  logic                        word_start_i,     // stream the taken slot
+   output logic                        word_valid_o,     // no ready
+   output logic            [63:0]      word_a_o,
+   output logic            [63:0]      word_b_o,
+   output logic                        word_last_o,
+   input  logic                        release_i         // frees the taken slot
+
+A staged job is offered once both operands have arrived, or at once when a
+read error, an abort or a key error ends it (``op_status`` then says so). On
+``word_start_i`` the slot streams ``slx_operand_words(w)`` words on
+consecutive cycles, after a latency of at most four cycles. Word ``i`` holds
+bits ``64*i`` to ``64*i + 63`` of ``a0`` and ``b0`` after the strip and the
+swap. A stream may be restarted for a rerun. An abort of the job's context
+turns a staged job into ``op_status = ST_ABORTED``. Read beats that arrive
+for an aborted or failed slot are dropped, and the slot is released only
+after its last beat.
+
+slx_core
+~~~~~~~~
+
+.. code-block:: systemverilog
+
+   // parameters W, NUM_CTX
+   output logic                        clear_done_o,
+   output logic                        busy_o,
+   input  logic            [NX-1:0]    abort_i,
+   // stage side
+   input  logic                        job_valid_i,
+   input  slx_staged_t                 job_i,
+   output logic                        job_take_o,
+   output logic                        word_start_o,
+   input  logic                        word_valid_i,
+   input  logic            [63:0]      word_a_i,
+   input  logic            [63:0]      word_b_i,
+   input  logic                        word_last_i,
+   output logic                        release_o,
+   // result slot side
+   input  logic                        res_slot_ready_i, // a slot is free to fill
+   output logic                        res_wr_valid_o,   // no ready
+   output logic            [RA-1:0]    res_wr_addr_o,
+   output logic            [63:0]      res_wr_data_o,
+   output logic                        res_done_valid_o,
+   output slx_result_t                 res_done_o,
+   input  logic                        res_done_ready_i
+
+The core waits for ``res_slot_ready_i`` before it writes any word of a job,
+and the slot it fills is closed by the ``res_done`` transfer. The word
+address is ``field * FW + word``, where ``FW = 2*ceil((W + 2)/128)`` and the
+fields are 0 (g, or the inverse for INV), 1 (``b_a``) and 2 (``b_b``). Each
+field is ``slx_field_bytes(w)/8`` words of two's complement, sign-extended.
+``RA = clog2(3*FW)``. Every result ends with a ``res_done`` transfer, with
+``write_data`` set when the words go to memory or the key port (DONE,
+NOT_INVERTIBLE, and the zeroed fields of a constant-time operand error).
+``slx_result_t.status`` is the job's final status. The core releases the
+stage slot before or in the cycle of the ``res_done`` transfer.
+
+slx_cpl
+~~~~~~~
+
+.. code-block:: systemverilog
+
+   output logic                        clear_done_o,
+   input  slx_ctx_cfg_t    [NX-1:0]    cfg_i,
+   // per core result slots
+   output logic            [NC-1:0]    res_slot_ready_o,
+   input  logic            [NC-1:0]    res_wr_valid_i,
+   input  logic            [NC-1:0][RA-1:0] res_wr_addr_i,
+   input  logic            [NC-1:0][63:0]   res_wr_data_i,
+   input  logic            [NC-1:0]    res_done_valid_i,
+   input  slx_result_t     [NC-1:0]    res_done_i,
+   output logic            [NC-1:0]    res_done_ready_o,
+   // error path from slx_ring
+   input  logic                        err_valid_i,
+   input  slx_job_t                    err_job_i,
+   output logic                        err_ready_o,
+   // DMA write client
+   output logic                        wr_req_valid_o,
+   output dma_wr_req_t                 wr_req_o,
+   input  logic                        wr_req_ready_i,
+   output logic                        wr_data_valid_o,
+   output logic            [127:0]     wr_data_o,
+   input  logic                        wr_data_ready_i,
+   input  logic                        wr_done_valid_i,
+   input  dma_wr_done_t                wr_done_i,
+   // notices and events
+   output logic                        notice_valid_o,
+   output logic            [3:0]       notice_ctx_o,
+   output logic                        record_error_valid_o,
+   output logic            [3:0]       record_error_ctx_o,
+   output logic            [NX-1:0]    irq_done_o,
+   output logic            [NX-1:0]    irq_error_o,
+   output logic                        count_done_o,
+   output logic                        count_error_o,
+   output logic                        count_fault_o,
+   output logic                        count_rerun_o,
+   input  logic            [7:0]       coal_count_i,
+   input  logic            [15:0]      coal_timeout_i
+
+``slx_cpl`` holds two result slots per core. Its reorder storage holds
+``J = CreditJobs`` records per context, indexed by ``seq mod J``, and the
+record with the next expected sequence number of its context bypasses it.
+The expected number of a context returns to zero when the context is
+enabled.
+
+Reduction core
+--------------
+
+The core's state machine in ``slx_seq`` runs LOAD, PRE, ITER, POST, CHECK and
+HANDOFF, with RERUN once after a checker mismatch or watchdog expiry.
+
+- LOAD and PRE overlap. The stage words shift into ``a0`` and ``b0`` from
+  the top, and ``slx_cpa`` forms ``3*a0`` and ``3*b0`` on its two lanes,
+  whose words shift into their registers a fixed number of cycles later.
+  ``slx_chk`` folds the words of ``a0`` and ``b0`` into residues.
+- ITER applies one update per cycle. ``slx_ctl`` drives the one-hot selects
+  of ``slx_red`` from registers, one copy per 64-bit slice, and computes the
+  next cycle's selects from the exact low bits of every candidate.
+- POST reads the carry-save state out a word per cycle by a shift select:
+  ``a + b`` (POST 1), then ``u + y`` and ``m + n`` (POST 2), then the
+  inverse candidates for INV (POST 3). The CPA writes the result words into
+  the result slot and ``slx_chk`` folds them.
+- CHECK compares the residue identity. HANDOFF posts the result and
+  releases the stage slot.
