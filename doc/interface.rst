@@ -129,10 +129,11 @@ Reset
 
 ``rst_ni`` resets the whole engine. There is no other reset.
 
-- While ``rst_ni`` is low and in the first cycle after the synchronized
-  release, no port accepts a transfer: every ready output is low and every
-  valid output is low. The AXI4-Lite port accepts its first transfer in the
-  second cycle after the release.
+- While ``rst_ni`` is low and at the first three rising edges of ``clk_i``
+  after it rises, no port accepts a transfer: every ready output is low and
+  every valid output is low. Two of these edges release the reset
+  synchronizer and the third is the quiet cycle after the release. The
+  AXI4-Lite port can accept its first transfer at the fourth edge.
 - Control state returns to its reset value. Datapath registers and RAMs keep
   their contents. The engine then clears the core, staging, result and
   checker storage. Until this sweep ends, ``STATUS.ready`` reads 0, no job is
@@ -222,10 +223,13 @@ Configuration rules:
   context to DISABLED from any state.
 - With CTRL.lock set, any write of CTX_CTRL enable or weight to a context
   that is not DISABLED is refused, and every debug window access is refused.
-  Doorbells, completion heads, abort and drain still work.
+  Doorbells, completion heads, abort and drain still work. A CTX_CTRL write
+  that sets only abort or drain is not refused.
 
 Doorbell and completion head rules:
 
+- A write of SQ_TAIL or CQ_HEAD to a DISABLED context is refused and sets the
+  context's error interrupt bit. The context stays DISABLED.
 - A write of SQ_TAIL with value ``T'`` is accepted when the context is ACTIVE,
   ``T' < 2*S`` and ``(T' - head) mod 2S`` is at least ``(T - head) mod 2S``
   and at most ``S``, where ``T`` is the old tail and ``head`` the submission
@@ -376,17 +380,19 @@ Misaligned, zero, short buffer BAD_BUFFER          Descriptor read only
 Descriptor read error          DESC_ERROR          Record only, index from the ring
 Operand read error, any beat   READ_ERROR          Rest of the read drained, no result
 Result write error             WRITE_ERROR         Result area contents undefined
-Record write error             none                Context enters ERROR, error interrupt
+Record write error             none                Context enters ERROR, error interrupt,
+                                                   CQ_TAIL still moves past the slot
 Bad doorbell or CQ head        none                SLVERR, context enters ERROR
 Abort                          ABORTED             See below
 Checker mismatch twice         FAULT               No result written
 Key stream error or timeout    KEY_ERROR           No result written
 =============================  ==================  ======================================
 
-A secret job's record carries only DONE, KEY_ERROR, ABORTED or FAULT, and an
-iteration count of zero. ZERO_OPERAND, RANGE_ERROR and NOT_INVERTIBLE of a
-secret job appear only on ``key_out_status_o``, and its record then reads
-DONE.
+A secret job's record never carries a status derived from its operand
+values, and its iteration count is zero. ZERO_OPERAND, RANGE_ERROR and
+NOT_INVERTIBLE of a secret job appear only on ``key_out_status_o``, and its
+record then reads DONE. Descriptor-level statuses, KEY_ERROR, ABORTED and
+FAULT appear in the record as for any job.
 
 Abort and drain
 ---------------

@@ -282,7 +282,9 @@ slx_cpl
    input  logic            [15:0]      coal_timeout_i
 
 ``slx_cpl`` holds two result slots per core. Its reorder storage holds
-``J = CreditJobs`` records per context, indexed by ``seq mod J``, and the
+``2**clog2(J)`` records per context (``J = CreditJobs``), indexed by the low
+bits of ``seq``, so the index stays unique when ``seq`` wraps at twice the
+ring size, and the
 record with the next expected sequence number of its context bypasses it.
 The expected number of a context returns to zero when the context is
 enabled.

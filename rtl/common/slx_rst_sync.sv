@@ -13,7 +13,11 @@ module slx_rst_sync #(
     $fatal(1, "slx_rst_sync: Stages %0d must be 2 or 3", Stages);
   end
 
+  // The assertion below samples the synchronized reset on the clock, which
+  // the linter reports as a mixed use of an asynchronously reset flop.
+  /* verilator lint_off SYNCASYNCNET */
   logic [Stages-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) sync_q <= '0;

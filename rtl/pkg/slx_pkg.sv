@@ -7,12 +7,10 @@ package slx_pkg;
   localparam int unsigned CtxMax = 16;
   localparam int unsigned WordBits = 64;
   localparam int unsigned BeatBits = 128;
-  localparam int unsigned BeatBytes = BeatBits / 8;
 
   localparam int unsigned WidthBits = 12;  // declared width field
   localparam int unsigned CtxBits = 4;
   localparam int unsigned IndexBits = 16;  // ring indices, modulo twice the size
-  localparam int unsigned CoreBits = 2;
   localparam int unsigned IterBits = 32;
   localparam int unsigned PowerBits = 12;  // common power of two, up to WidthMax - 1
   localparam int unsigned ZeroLag = 2;  // updates applied after the zero state
