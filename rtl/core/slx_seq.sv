@@ -1,0 +1,628 @@
+// Job sequencing of one core: load, reduction, result passes, check and handoff.
+`include "slx_assert.svh"
+
+module slx_seq
+  import slx_pkg::*;
+  import slx_core_pkg::*;
+#(
+    parameter int unsigned W = 64,
+    parameter int unsigned NUM_CTX = 8,
+    localparam int unsigned NX = NUM_CTX
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    output logic          clear_done_o,
+    output logic          busy_o,
+    input  logic [NX-1:0] abort_i,
+
+    // stage side
+    input  logic               job_valid_i,
+    input  slx_staged_t        job_i,
+    output logic               job_take_o,
+    output logic               word_start_o,
+    input  logic               word_valid_i,
+    input  logic        [63:0] word_a_i,
+    input  logic        [63:0] word_b_i,
+    input  logic               word_last_i,
+    output logic               release_o,
+
+    // result side
+    input  logic        res_slot_ready_i,
+    output logic        res_done_valid_o,
+    output slx_result_t res_done_o,
+    input  logic        res_done_ready_i,
+
+    // reduction
+    output slx_cmd_e                       cmd_o,
+    output logic           [WidthBits-1:0] bitlen_a_o,
+    output logic           [WidthBits-1:0] bitlen_b_o,
+    input  logic                           zero_a_i,
+    input  logic                           zero_b_i,
+    output slx_const_cmd_e                 const_cmd_o,
+    output logic           [         63:0] const_word_a_o,
+    output logic           [         63:0] const_word_b_o,
+
+    // CPA
+    output logic             cpa_clear_o,
+    output logic             cpa_fill_o,
+    input  logic             cpa_full_i,
+    output logic             cpa_start_o,
+    output slx_pass_e        cpa_pass_o,
+    output logic             cpa_negate_o,
+    output logic      [ 5:0] cpa_bit_shift_o,
+    output logic             cpa_zero_data_o,
+    output logic      [ 1:0] cpa_field_o,
+    output logic             cpa_write_o,
+    output logic             cpa_push_o,
+    output logic             cpa_push_lane_b_o,
+    output logic             cpa_buffer_zero_o,
+    output logic             cpa_minus_a_o,
+    output logic             cpa_double_b_o,
+    output logic             cpa_modulus_a_o,
+    output logic             cpa_in_valid_o,
+    output logic             cpa_in_first_o,
+    output logic             cpa_in_last_o,
+    output logic             cpa_in_zero_o,
+    output logic      [63:0] cpa_load_a_o,
+    output logic      [63:0] cpa_load_b_o,
+    input  logic             cpa_done_i,
+    input  logic             cpa_sign_a_i,
+    input  logic             cpa_sign_b_i,
+    input  logic             cpa_unit_i,
+
+    // checker
+    output logic               chk_clear_o,
+    output logic         [1:0] chk_fold_enable_o,
+    output slx_residue_e [1:0] chk_fold_target_o,
+    output logic         [5:0] chk_start_exponent_o,
+    output logic               chk_check_start_o,
+    output logic               chk_sign_o,
+    input  logic               chk_check_done_i,
+    input  logic               chk_check_ok_i,
+    output logic               chk_inverse_start_o,
+    output logic         [1:0] chk_inverse_source_o,
+    output logic               chk_coef_from_cm_o,
+    output logic         [2:0] chk_inverse_k_o,
+    input  logic               chk_inverse_done_i,
+    input  logic               chk_inverse_ok_i
+);
+
+  localparam int unsigned NP = slx_field_words(W);  // words per result pass
+  localparam int unsigned NC = slx_const_words(W);  // words of the constant registers
+  localparam int unsigned CountBits = IterBits;
+  localparam int unsigned Watchdog = 2 * W + 16;
+
+  // STATES
+  typedef enum logic [3:0] {
+    SQ_SWEEP,
+    SQ_IDLE,
+    SQ_DISPATCH,
+    SQ_LOAD,
+    SQ_INIT_PREP,
+    SQ_INIT,
+    SQ_ITER,
+    SQ_POST_HOLD,
+    SQ_POST_CHECK,
+    SQ_SLOT,
+    SQ_PASS,
+    SQ_FINISH,
+    SQ_FAIL,
+    SQ_ABORT,
+    SQ_RESULT
+  } seq_state_e;
+
+  typedef enum logic [2:0] {
+    PS_SUM,
+    PS_FIX,
+    PS_COEF,
+    PS_COPY,
+    PS_REDUCE,
+    PS_PICK
+  } pass_id_e;
+
+  seq_state_e state_q, state_d;
+  pass_id_e pass_q, pass_d;
+  logic [7:0] pc_q, pc_d;  // cycle within LOAD or a pass
+  slx_staged_t job_q;
+  slx_result_t result_q, result_d;
+
+  // job facts
+  logic is_inv, ct, substitute_q, substitute_d, swap;
+  logic [PowerBits-1:0] power;
+  logic [5:0] word_shift;
+  logic [CountBits-1:0] ct_count_q;
+  logic ct_last_q;  // the next ITER cycle is the last of a constant-time run
+  logic aborting;
+
+  assign is_inv = job_q.job.opcode == OP_INV;
+  assign ct = job_q.job.ct;
+  assign swap = job_q.swap && !substitute_q;
+  assign power = substitute_q ? '0 : job_q.power;
+  assign word_shift = power[PowerBits-1:6];
+  assign aborting = |(abort_i & (NX'(1) << job_q.job.ctx));
+
+  // run facts
+  logic stream_q, stream_d;  // stage words still to come
+  logic rerun_q, rerun_d;
+  logic [CountBits-1:0] count1_q, count2_q, count_d;  // two copies, compared
+  logic zero1_q, zero2_q, zero_d;
+  logic [CountBits-1:0] iter1_q, iter2_q, iter_d;
+  logic sign_r_q, sign_r_d, invertible_q, invertible_d, sign_c_q, sign_c_d;
+  logic [1:0] source_q, source_d;
+  logic [2:0] k_q, k_d;
+  logic check_seen_q, check_seen_d, check_ok_q, check_ok_d;
+  logic inverse_started_q, inverse_started_d;
+  logic sweep_full_q, sweep_full_d;
+  logic unit_modulus;
+  logic zero_now;
+
+  assign zero_now = zero_a_i || zero_b_i;
+  assign unit_modulus = substitute_q ||
+      (swap ? job_q.bitlen_a == WidthBits'(1) : job_q.bitlen_b == WidthBits'(1));
+
+  // NEXT STATE
+  always_comb begin
+    state_d = state_q;
+    pass_d = pass_q;
+    pc_d = pc_q;
+    result_d = result_q;
+    substitute_d = substitute_q;
+    stream_d = stream_q;
+    rerun_d = rerun_q;
+    count_d = count1_q;
+    zero_d = zero1_q;
+    iter_d = iter1_q;
+    sign_r_d = sign_r_q;
+    invertible_d = invertible_q;
+    sign_c_d = sign_c_q;
+    source_d = source_q;
+    k_d = k_q;
+    check_seen_d = check_seen_q;
+    check_ok_d = check_ok_q;
+    inverse_started_d = inverse_started_q;
+    sweep_full_d = sweep_full_q;
+
+    if (stream_q && word_valid_i && word_last_i) stream_d = 1'b0;
+    if (chk_check_done_i) begin
+      check_seen_d = 1'b1;
+      check_ok_d   = chk_check_ok_i;
+    end
+
+    // iteration count and zero flag, from the first update to the post check
+    if (state_q == SQ_ITER || state_q == SQ_POST_HOLD || state_q == SQ_POST_CHECK) begin
+      count_d = count1_q + 1'b1;
+      if (zero_now && !zero1_q) begin
+        zero_d = 1'b1;
+        iter_d = count1_q - CountBits'(ZeroLag);
+      end
+    end
+
+    unique case (state_q)
+      SQ_SWEEP: begin
+        if (cpa_full_i) sweep_full_d = 1'b1;
+        if (sweep_full_q) state_d = SQ_IDLE;
+      end
+
+      SQ_IDLE: begin
+        if (job_valid_i) state_d = SQ_DISPATCH;
+      end
+
+      SQ_DISPATCH: begin
+        result_d = '0;
+        result_d.job = job_q.job;
+        result_d.status = job_q.op_status;
+        rerun_d = 1'b0;
+        substitute_d = 1'b0;
+        pc_d = '0;
+        if (aborting) begin
+          result_d.status = ST_ABORTED;
+          state_d = SQ_RESULT;
+        end else if (job_q.op_status == ST_DONE) begin
+          state_d = SQ_LOAD;
+        end else if ((job_q.op_status == ST_ZERO_OPERAND ||
+                      job_q.op_status == ST_RANGE_ERROR) && job_q.job.ct) begin
+          substitute_d = 1'b1;
+          state_d = SQ_LOAD;
+        end else begin
+          state_d = SQ_RESULT;
+        end
+      end
+
+      // pc 0 starts the stream and the PRE pass, then one input word a cycle
+      SQ_LOAD: begin
+        if (pc_q == 8'd0) begin
+          stream_d = 1'b1;
+          pc_d = 8'd1;
+        end else begin
+          if (cpa_in_valid_o) pc_d = pc_q + 1'b1;
+          if (cpa_done_i) state_d = SQ_INIT_PREP;
+        end
+        if (aborting) state_d = SQ_ABORT;
+      end
+
+      SQ_INIT_PREP: state_d = aborting ? SQ_ABORT : SQ_INIT;
+
+      SQ_INIT: begin
+        count_d = CountBits'(1);
+        zero_d  = 1'b0;
+        iter_d  = '0;
+        state_d = aborting ? SQ_ABORT : SQ_ITER;
+      end
+
+      SQ_ITER: begin
+        if (ct) begin
+          if (ct_last_q) state_d = SQ_POST_HOLD;
+        end else if (zero_now) begin
+          state_d = SQ_POST_HOLD;
+        end else if (count1_q > CountBits'(Watchdog)) begin
+          state_d = SQ_FAIL;
+        end
+        if (aborting) state_d = SQ_ABORT;
+      end
+
+      // one hold so the zero flag reflects the final state
+      SQ_POST_HOLD: state_d = aborting ? SQ_ABORT : SQ_POST_CHECK;
+
+      // A constant-time run can reach zero in its last two updates, so the
+      // flag is still tracked here.
+      SQ_POST_CHECK: begin
+        if (aborting) begin
+          state_d = SQ_ABORT;
+        end else if (!zero_now || !zero_d || zero1_q != zero2_q || count1_q != count2_q ||
+                     iter1_q != iter2_q) begin
+          state_d = SQ_FAIL;
+        end else begin
+          state_d = SQ_SLOT;
+        end
+      end
+
+      SQ_SLOT: begin
+        result_d.iterations = substitute_q ? '0 : iter1_q;
+        check_seen_d = 1'b0;
+        inverse_started_d = 1'b0;
+        if (res_slot_ready_i) begin
+          state_d = SQ_PASS;
+          pass_d = PS_SUM;
+          pc_d = '0;
+        end
+      end
+
+      SQ_PASS: begin
+        pc_d = pc_q + 1'b1;
+        if (cpa_done_i) begin
+          pc_d = '0;
+          unique case (pass_q)
+            PS_SUM: begin
+              sign_r_d = cpa_sign_a_i;
+              invertible_d = cpa_unit_i && power == '0;
+              pass_d = (ct || (cpa_sign_a_i && !(is_inv && cpa_unit_i && power == '0))) ?
+                  PS_FIX : PS_COEF;
+            end
+            PS_FIX:  pass_d = PS_COEF;
+            PS_COEF: begin
+              sign_c_d = swap ? cpa_sign_b_i : cpa_sign_a_i;
+              if (!is_inv) begin
+                pass_d = PS_COPY;
+              end else if (ct || invertible_q) begin
+                pass_d = PS_REDUCE;
+              end else begin
+                state_d = SQ_FINISH;
+              end
+            end
+            PS_REDUCE: begin
+              // lane A holds c - M (c >= 0) or c + M (c < 0)
+              if (unit_modulus) begin
+                source_d = 2'd3;
+                k_d = 3'd0;
+              end else if (!sign_c_q) begin
+                source_d = cpa_sign_a_i ? 2'd2 : 2'd0;
+                k_d = cpa_sign_a_i ? 3'd0 : 3'b111;
+              end else begin
+                source_d = cpa_sign_a_i ? 2'd1 : 2'd0;
+                k_d = cpa_sign_a_i ? 3'd2 : 3'd1;
+              end
+              if (ct || unit_modulus || (!sign_c_q && cpa_sign_a_i) ||
+                  (sign_c_q && cpa_sign_a_i)) begin
+                pass_d = PS_PICK;
+              end else begin
+                state_d = SQ_FINISH;
+              end
+            end
+            default: state_d = SQ_FINISH;
+          endcase
+        end
+      end
+
+      SQ_FINISH: begin
+        if (check_seen_q) begin
+          if (!check_ok_q) begin
+            state_d = SQ_FAIL;
+          end else if (!(is_inv && (ct || invertible_q))) begin
+            state_d = SQ_RESULT;
+          end else if (!inverse_started_q) begin
+            inverse_started_d = 1'b1;
+          end else if (chk_inverse_done_i) begin
+            state_d = (chk_inverse_ok_i || unit_modulus || !invertible_q) ? SQ_RESULT : SQ_FAIL;
+          end
+        end
+        if (state_d == SQ_RESULT) begin
+          result_d.write_data = 1'b1;
+          result_d.status = substitute_q ? job_q.op_status :
+                            (is_inv && !invertible_q) ? ST_NOT_INVERTIBLE : ST_DONE;
+        end
+      end
+
+      SQ_FAIL: begin
+        if (!stream_q) begin
+          pc_d = '0;
+          if (!rerun_q) begin
+            rerun_d = 1'b1;
+            state_d = SQ_LOAD;
+          end else begin
+            result_d.status = ST_FAULT;
+            result_d.write_data = 1'b0;
+            state_d = SQ_RESULT;
+          end
+        end
+      end
+
+      SQ_ABORT: begin
+        result_d.status = ST_ABORTED;
+        result_d.write_data = 1'b0;
+        if (!stream_q) state_d = SQ_RESULT;
+      end
+
+      SQ_RESULT: begin
+        result_d.rerun = rerun_q;
+        if (res_done_ready_i) state_d = SQ_IDLE;
+      end
+
+      default: state_d = SQ_SWEEP;
+    endcase
+  end
+
+  // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= SQ_SWEEP;
+      pass_q <= PS_SUM;
+      pc_q <= '0;
+      job_q <= '0;
+      result_q <= '0;
+      substitute_q <= 1'b0;
+      stream_q <= 1'b0;
+      rerun_q <= 1'b0;
+      count1_q <= '0;
+      count2_q <= '0;
+      zero1_q <= 1'b0;
+      zero2_q <= 1'b0;
+      iter1_q <= '0;
+      iter2_q <= '0;
+      sign_r_q <= 1'b0;
+      invertible_q <= 1'b0;
+      sign_c_q <= 1'b0;
+      source_q <= '0;
+      k_q <= '0;
+      check_seen_q <= 1'b0;
+      check_ok_q <= 1'b0;
+      inverse_started_q <= 1'b0;
+      sweep_full_q <= 1'b0;
+      ct_count_q <= '0;
+      ct_last_q <= 1'b0;
+    end else begin
+      ct_last_q <= count_d == ct_count_q;
+      state_q <= state_d;
+      pass_q <= pass_d;
+      pc_q <= pc_d;
+      result_q <= result_d;
+      substitute_q <= substitute_d;
+      stream_q <= stream_d;
+      rerun_q <= rerun_d;
+      count1_q <= count_d;
+      count2_q <= count_d;
+      zero1_q <= zero_d;
+      zero2_q <= zero_d;
+      iter1_q <= iter_d;
+      iter2_q <= iter_d;
+      sign_r_q <= sign_r_d;
+      invertible_q <= invertible_d;
+      sign_c_q <= sign_c_d;
+      source_q <= source_d;
+      k_q <= k_d;
+      check_seen_q <= check_seen_d;
+      check_ok_q <= check_ok_d;
+      inverse_started_q <= inverse_started_d;
+      sweep_full_q <= sweep_full_d;
+      if (state_q == SQ_IDLE && job_valid_i) begin
+        job_q <= job_i;
+        ct_count_q <= CountBits'(slx_ct_iterations(32'(job_i.job.width)));
+      end
+    end
+  end
+
+  // STAGE AND RESULT PORTS
+  assign clear_done_o = state_q != SQ_SWEEP;
+  assign busy_o = state_q != SQ_SWEEP && state_q != SQ_IDLE;
+  assign job_take_o = state_q == SQ_IDLE && job_valid_i;
+  assign word_start_o = state_q == SQ_LOAD && pc_q == 8'd0;
+  assign res_done_valid_o = state_q == SQ_RESULT;
+  assign res_done_o = result_q;
+  assign release_o = state_q == SQ_RESULT && res_done_ready_i;
+  assign bitlen_a_o = substitute_q ? WidthBits'(1) : job_q.bitlen_a;
+  assign bitlen_b_o = substitute_q ? WidthBits'(1) : job_q.bitlen_b;
+
+  // LOAD WORDS
+  // Stage words while the stream runs, then zero words up to the register size.
+  // A substituted job still waits for the stage stream and only replaces its
+  // data, so its load takes exactly as long as that of a valid job.
+  logic load_active, load_valid;
+  logic [63:0] load_a, load_b;
+
+  assign load_active = state_q == SQ_LOAD && pc_q != 8'd0 && pc_q <= 8'(NC);
+  assign load_valid = load_active && (stream_q ? word_valid_i : 1'b1);
+  assign load_a = substitute_q ? {63'd0, pc_q == 8'd1} : stream_q ? word_a_i : '0;
+  assign load_b = substitute_q ? {63'd0, pc_q == 8'd1} : stream_q ? word_b_i : '0;
+
+  // PASS INPUTS
+  logic pass_input;
+
+  assign pass_input = state_q == SQ_PASS && pc_q != 8'd0 && pc_q <= 8'(NP);
+
+  // COMMAND FOR THE NEXT CYCLE
+  always_comb begin
+    cmd_o = CMD_HOLD;
+    unique case (state_q)
+      SQ_SWEEP: cmd_o = CMD_CLEAR;
+      SQ_INIT_PREP: cmd_o = CMD_INIT;
+      SQ_INIT: cmd_o = CMD_ITER;
+      SQ_ITER: cmd_o = (ct && ct_last_q) ? CMD_HOLD : CMD_ITER;
+      SQ_ABORT: cmd_o = CMD_CLEAR;
+      SQ_PASS: begin
+        if (pass_q == PS_SUM && 9'(pc_q) + 9'd1 >= 9'(word_shift) + 9'd1 &&
+            9'(pc_q) + 9'd1 <= 9'(NP)) begin
+          cmd_o = CMD_READ_AB;
+        end else if (pass_q == PS_COEF && 9'(pc_q) + 9'd1 <= 9'(NP)) begin
+          cmd_o = CMD_READ_BZ;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // CONSTANT REGISTERS
+  always_comb begin
+    const_cmd_o = CONST_HOLD;
+    const_word_a_o = load_a;
+    const_word_b_o = load_b;
+    if (state_q == SQ_SWEEP || state_q == SQ_ABORT) begin
+      const_cmd_o = CONST_CLEAR;
+    end else if (load_valid) begin
+      const_cmd_o = CONST_SHIFT;
+    end else if (pass_input && pass_q == PS_REDUCE) begin
+      const_cmd_o = CONST_SHIFT;
+      const_word_a_o = '0;
+      const_word_b_o = '0;
+    end
+  end
+
+  // CPA CONTROL
+  logic pass_setup;
+
+  assign pass_setup = state_q == SQ_PASS && pc_q == 8'd0;
+  assign cpa_clear_o = (state_q == SQ_SWEEP && sweep_full_q) || state_q == SQ_ABORT ||
+      (state_q == SQ_LOAD && pc_q == 8'd0) || (pass_setup && pass_q == PS_COEF);
+  assign cpa_fill_o = state_q == SQ_SWEEP && !cpa_full_i && !sweep_full_q;
+  assign cpa_start_o = (state_q == SQ_LOAD && pc_q == 8'd0) || pass_setup;
+  assign cpa_bit_shift_o = power[5:0];
+  assign cpa_negate_o = sign_r_q;
+  assign cpa_modulus_a_o = swap;
+  assign cpa_minus_a_o = !sign_c_q;
+  assign cpa_double_b_o = sign_c_q;
+  assign cpa_buffer_zero_o = pass_q == PS_PICK && source_q == 2'd3;
+  assign cpa_zero_data_o = substitute_q;
+
+  always_comb begin
+    cpa_pass_o = PASS_PRE;
+    cpa_field_o = 2'd0;
+    cpa_write_o = 1'b0;
+    cpa_push_o = 1'b0;
+    cpa_push_lane_b_o = 1'b1;
+    if (state_q == SQ_PASS) begin
+      unique case (pass_q)
+        PS_SUM: begin
+          cpa_pass_o  = PASS_SUM;
+          cpa_write_o = 1'b1;
+          cpa_push_o  = 1'b1;
+        end
+        PS_FIX: begin
+          cpa_pass_o  = PASS_BUFFER;
+          cpa_write_o = sign_r_q && !(is_inv && invertible_q);
+        end
+        PS_COEF: begin
+          cpa_pass_o = PASS_COEF;
+          cpa_field_o = swap ? 2'd2 : 2'd1;
+          cpa_write_o = !is_inv;
+          cpa_push_o = 1'b1;
+          cpa_push_lane_b_o = !is_inv || swap;
+        end
+        PS_COPY: begin
+          cpa_pass_o  = PASS_BUFFER;
+          cpa_field_o = swap ? 2'd1 : 2'd2;
+          cpa_write_o = 1'b1;
+        end
+        PS_REDUCE: begin
+          cpa_pass_o  = PASS_REDUCE;
+          cpa_write_o = invertible_q;
+          cpa_push_o  = 1'b1;
+        end
+        PS_PICK: begin
+          cpa_pass_o  = PASS_BUFFER;
+          cpa_write_o = invertible_q && (source_q == 2'd1 || source_q == 2'd2 || source_q == 2'd3);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign cpa_in_valid_o = load_valid || pass_input;
+  assign cpa_in_first_o = (load_valid && pc_q == 8'd1) || (pass_input && pc_q == 8'd1);
+  assign cpa_in_last_o  = (load_valid && pc_q == 8'(NC)) || (pass_input && pc_q == 8'(NP));
+  assign cpa_in_zero_o  = 9'(pc_q) < 9'(word_shift) + 9'd1;
+  assign cpa_load_a_o   = load_a;
+  assign cpa_load_b_o   = load_b;
+
+  // CHECKER CONTROL
+  // the SUM pass runs q words late, so its first word has weight 2^(-64q)
+  logic [7:0] triple_shift, shift_residue;
+
+  assign triple_shift = 8'(3) * 8'(word_shift);
+  assign shift_residue = (triple_shift >= 8'd61) ? triple_shift - 8'd61 : triple_shift;
+  assign chk_clear_o = state_q == SQ_SWEEP || state_q == SQ_ABORT;
+  assign chk_start_exponent_o = (state_q == SQ_PASS && pass_q == PS_SUM && shift_residue != '0) ?
+      6'(8'd61 - shift_residue) : 6'd0;
+  assign chk_check_start_o = state_q == SQ_PASS && pass_q == PS_COEF && cpa_done_i;
+  assign chk_sign_o = sign_r_q;
+  assign chk_inverse_start_o = state_q == SQ_FINISH && check_seen_q && check_ok_q &&
+      is_inv && (ct || invertible_q) && !inverse_started_q;
+  assign chk_inverse_source_o = source_q;
+  assign chk_coef_from_cm_o = swap;
+  assign chk_inverse_k_o = k_q;
+
+  always_comb begin
+    chk_fold_enable_o = '0;
+    chk_fold_target_o = {RES_B0, RES_A0};
+    unique case (state_q)
+      SQ_LOAD: chk_fold_enable_o = 2'b11;
+      SQ_PASS: begin
+        unique case (pass_q)
+          PS_SUM: begin
+            chk_fold_enable_o = 2'b01;
+            chk_fold_target_o = {RES_B0, RES_SUM};
+          end
+          PS_COEF: begin
+            chk_fold_enable_o = 2'b11;
+            chk_fold_target_o = {RES_CM, RES_CU};
+          end
+          PS_REDUCE: begin
+            chk_fold_enable_o = 2'b11;
+            chk_fold_target_o = {RES_CB, RES_CA};
+          end
+          default: ;
+        endcase
+      end
+      default: ;
+    endcase
+  end
+
+  // ASSERTIONS
+  `SLX_ASSERT_HANDSHAKE(ResultHandshake, res_done_valid_o, res_done_ready_i, res_done_o, clk_i,
+                        rst_ni)
+  `SLX_ASSERT(TakeOnlyValid, !job_take_o || job_valid_i, clk_i, rst_ni)
+  `SLX_ASSERT(WordsOnlyWhenStreaming, !word_valid_i || stream_q, clk_i, rst_ni)
+  `SLX_ASSERT(CopiesAgree, count1_q == count2_q && zero1_q == zero2_q && iter1_q == iter2_q, clk_i,
+              rst_ni)
+  `SLX_ASSERT(ReleaseWithResult, !release_o || (res_done_valid_o && res_done_ready_i), clk_i,
+              rst_ni)
+
+endmodule
