@@ -1,0 +1,650 @@
+// Submission rings: context state, weighted round-robin fetch, validation and dispatch.
+`include "slx_assert.svh"
+
+module slx_ring
+  import slx_pkg::*;
+  import slx_axi_pkg::*;
+#(
+    parameter int unsigned W = 1024,
+    parameter int unsigned NUM_CORES = 2,
+    parameter int unsigned NUM_CTX = 8,
+    parameter int unsigned CreditJobs = 4 * NUM_CORES
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  slx_ctx_cfg_t    [NUM_CTX-1:0] cfg_i,
+    output slx_ctx_status_t [NUM_CTX-1:0] status_o,
+    input  logic            [NUM_CTX-1:0] abort_req_i,
+    input  logic            [NUM_CTX-1:0] bad_pointer_i,
+    input  logic                          sweep_done_i,
+    output logic            [NUM_CTX-1:0] abort_o,
+
+    output logic         rd_req_valid_o,
+    output dma_rd_req_t  rd_req_o,
+    input  logic         rd_req_ready_i,
+    input  logic         rd_beat_valid_i,
+    input  dma_rd_beat_t rd_beat_i,
+
+    output logic     [NUM_CORES-1:0] disp_valid_o,
+    output slx_job_t                 disp_job_o,
+    input  logic     [NUM_CORES-1:0] disp_ready_i,
+
+    output logic     err_valid_o,
+    output slx_job_t err_job_o,
+    input  logic     err_ready_i,
+
+    input logic               notice_valid_i,
+    input logic [CtxBits-1:0] notice_ctx_i,
+    input logic               record_error_valid_i,
+    input logic [CtxBits-1:0] record_error_ctx_i
+);
+
+  localparam int unsigned FetchSlots = 4;  // descriptor reads outstanding or buffered
+  localparam int unsigned SlotBits = $clog2(FetchSlots + 1);
+  localparam int unsigned DescBeats = 4;
+  localparam int unsigned SizeBits = IndexBits + 1;
+  localparam int unsigned RunBits = 4;  // descriptors in a row, up to the largest weight
+  localparam int unsigned DescShift = 6;  // 64-byte descriptors
+
+  if (NUM_CTX < 1 || NUM_CTX > CtxMax) begin : gen_ctx_check
+    $fatal(1, "slx_ring: NUM_CTX %0d out of range", NUM_CTX);
+  end
+  if (NUM_CORES < 1 || NUM_CORES > CoresMax) begin : gen_core_check
+    $fatal(1, "slx_ring: NUM_CORES %0d out of range", NUM_CORES);
+  end
+  if (CreditJobs < 2 || CreditJobs > 64) begin : gen_credit_check
+    $fatal(1, "slx_ring: CreditJobs %0d out of range", CreditJobs);
+  end
+
+  typedef struct packed {
+    logic [CtxBits-1:0]   ctx;
+    logic [IndexBits-1:0] sq_index;
+    logic [IndexBits-1:0] seq;
+  } fetch_meta_t;
+
+  typedef struct packed {
+    fetch_meta_t meta;
+    logic        read_error;
+    slx_desc_t   desc;
+  } fetched_t;
+
+  // INDEX HELPERS
+  // Indices count modulo twice the ring size.
+  function automatic logic [IndexBits-1:0] index_mask(input logic [3:0] log2);
+    logic [SizeBits-1:0] span;
+    span = SizeBits'(2) << log2;
+    return IndexBits'(span - SizeBits'(1));
+  endfunction
+
+  function automatic logic [SizeBits-1:0] ring_size(input logic [3:0] log2);
+    return SizeBits'(1) << log2;
+  endfunction
+
+  function automatic logic [NUM_CTX-1:0] ctx_onehot(input logic [CtxBits-1:0] ctx);
+    logic [NUM_CTX-1:0] hot;
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      hot[c] = (ctx == CtxBits'(c));
+    end
+    return hot;
+  endfunction
+
+  function automatic logic [CtxBits-1:0] ctx_encode(input logic [NUM_CTX-1:0] hot);
+    logic [CtxBits-1:0] ctx;
+    ctx = '0;
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      if (hot[c]) ctx = ctx | CtxBits'(c);
+    end
+    return ctx;
+  endfunction
+
+  // CONTEXT STATE
+  slx_ctx_state_e                 state_q          [NUM_CTX];
+  slx_ctx_state_e                 state_d          [NUM_CTX];
+  logic           [IndexBits-1:0] sq_head_q        [NUM_CTX];  // descriptors fully read
+  logic           [IndexBits-1:0] sq_head_d        [NUM_CTX];
+  logic           [IndexBits-1:0] sq_fetch_q       [NUM_CTX];  // descriptors requested
+  logic           [IndexBits-1:0] sq_fetch_d       [NUM_CTX];
+  logic           [IndexBits-1:0] cq_tail_q        [NUM_CTX];
+  logic           [IndexBits-1:0] cq_tail_d        [NUM_CTX];
+  logic           [IndexBits-1:0] cq_reserved_q    [NUM_CTX];
+  logic           [IndexBits-1:0] cq_reserved_d    [NUM_CTX];
+
+  logic           [  NUM_CTX-1:0] idle;
+  logic           [  NUM_CTX-1:0] fetchable;
+  logic           [  NUM_CTX-1:0] eligible_q;
+  logic           [  NUM_CTX-1:0] eligible;
+  logic           [  NUM_CTX-1:0] enable_rise;
+  logic           [  NUM_CTX-1:0] abort_done;
+  logic           [  NUM_CTX-1:0] notice_hot;
+  logic           [  NUM_CTX-1:0] record_error_hot;
+  logic           [  NUM_CTX-1:0] arrive_hot;
+  logic           [  NUM_CTX-1:0] pick_hot;
+  logic           [  NUM_CTX-1:0] under_weight;
+  logic                           pick_fire;
+  logic                           desc_arrive;
+  logic           [  RunBits-1:0] run_q;
+  fetch_meta_t                    meta_head;
+
+  assign notice_hot = notice_valid_i ? ctx_onehot(notice_ctx_i) : '0;
+  assign record_error_hot = record_error_valid_i ? ctx_onehot(record_error_ctx_i) : '0;
+  assign arrive_hot = desc_arrive ? ctx_onehot(meta_head.ctx) : '0;
+
+  logic [IndexBits-1:0] sq_mask    [NUM_CTX];
+  logic [IndexBits-1:0] cq_mask    [NUM_CTX];
+  logic [IndexBits-1:0] cq_used    [NUM_CTX];  // reserved slots not yet freed by software
+  logic [IndexBits-1:0] outstanding[NUM_CTX];  // reserved slots without a record
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : gen_ctx
+    logic [RunBits-1:0] weight;
+    logic pending;
+    logic cq_free;
+    logic credit_free;
+
+    assign sq_mask[c] = index_mask(cfg_i[c].sq_log2);
+    assign cq_mask[c] = index_mask(cfg_i[c].cq_log2);
+    assign cq_used[c] = (cq_reserved_q[c] - cfg_i[c].cq_head) & cq_mask[c];
+    assign outstanding[c] = (cq_reserved_q[c] - cq_tail_q[c]) & cq_mask[c];
+    assign pending = sq_fetch_q[c] != cfg_i[c].sq_tail;
+    assign weight = (cfg_i[c].weight == '0) ? RunBits'(1) : cfg_i[c].weight;
+
+    assign idle[c] = cq_tail_q[c] == cq_reserved_q[c];
+    assign cq_free = SizeBits'(cq_used[c]) < ring_size(cfg_i[c].cq_log2);
+    assign credit_free = 32'(outstanding[c]) < CreditJobs;
+    assign fetchable[c] = (state_q[c] == CTX_ACTIVE) && pending && cq_free && credit_free;
+    assign eligible[c] = eligible_q[c] && (state_q[c] == CTX_ACTIVE) && cfg_i[c].enable &&
+                         !cfg_i[c].drain;
+    assign under_weight[c] = run_q < weight;
+    assign enable_rise[c] = (state_q[c] == CTX_DISABLED) && cfg_i[c].enable;
+    assign abort_done[c] = (state_q[c] == CTX_ABORTING) && idle[c];
+    assign abort_o[c] = state_q[c] == CTX_ABORTING;
+
+    always_comb begin
+      state_d[c] = state_q[c];
+      sq_head_d[c] = sq_head_q[c];
+      sq_fetch_d[c] = sq_fetch_q[c];
+      cq_tail_d[c] = cq_tail_q[c];
+      cq_reserved_d[c] = cq_reserved_q[c];
+
+      if (pick_hot[c]) begin
+        sq_fetch_d[c] = (sq_fetch_q[c] + 1'b1) & sq_mask[c];
+        cq_reserved_d[c] = (cq_reserved_q[c] + 1'b1) & cq_mask[c];
+      end
+      if (arrive_hot[c]) sq_head_d[c] = (sq_head_q[c] + 1'b1) & sq_mask[c];
+      if (notice_hot[c]) cq_tail_d[c] = (cq_tail_q[c] + 1'b1) & cq_mask[c];
+
+      // The head jumps over every descriptor posted before the abort ended.
+      if (abort_done[c]) begin
+        state_d[c] = CTX_ACTIVE;
+        sq_head_d[c] = cfg_i[c].sq_tail;
+        sq_fetch_d[c] = cfg_i[c].sq_tail;
+      end
+      if (abort_req_i[c] && (state_q[c] == CTX_ACTIVE || state_q[c] == CTX_ERROR)) begin
+        state_d[c] = CTX_ABORTING;
+      end
+      if (bad_pointer_i[c] || record_error_hot[c]) state_d[c] = CTX_ERROR;
+
+      if (enable_rise[c]) begin
+        state_d[c] = CTX_ACTIVE;
+        sq_head_d[c] = '0;
+        sq_fetch_d[c] = '0;
+        cq_tail_d[c] = '0;
+        cq_reserved_d[c] = '0;
+      end
+
+      // A cleared enable takes effect once the context is idle, so a fetch that started in
+      // the cycle of the enable write still completes.
+      if (!cfg_i[c].enable && idle[c]) state_d[c] = CTX_DISABLED;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        state_q[c] <= CTX_DISABLED;
+        sq_head_q[c] <= '0;
+        sq_fetch_q[c] <= '0;
+        cq_tail_q[c] <= '0;
+        cq_reserved_q[c] <= '0;
+      end else begin
+        state_q[c] <= state_d[c];
+        sq_head_q[c] <= sq_head_d[c];
+        sq_fetch_q[c] <= sq_fetch_d[c];
+        cq_tail_q[c] <= cq_tail_d[c];
+        cq_reserved_q[c] <= cq_reserved_d[c];
+      end
+    end
+
+    assign status_o[c].state = state_q[c];
+    assign status_o[c].sq_head = sq_head_q[c];
+    assign status_o[c].cq_tail = cq_tail_q[c];
+    assign status_o[c].cq_reserved = cq_reserved_q[c];
+    assign status_o[c].idle = idle[c];
+  end
+
+  // WEIGHTED ROUND-ROBIN
+  // The current context keeps the grant for up to its weight in picks, and then the
+  // grant rotates to the next eligible context above it.
+  logic [ NUM_CTX-1:0] cur_q;  // one-hot, context of the last pick
+  logic [ NUM_CTX-1:0] above_cur;
+  logic [ NUM_CTX-1:0] rotate_pick;
+  logic [ NUM_CTX-1:0] pick_pending;
+  logic                stay;
+  logic                pick_valid_q;
+  logic [SlotBits-1:0] inflight_q;
+  logic                pop;
+
+  always_comb begin
+    above_cur = '0;
+    for (int unsigned c = 1; c < NUM_CTX; c++) begin
+      above_cur[c] = above_cur[c-1] | cur_q[c-1];
+    end
+  end
+
+  assign pick_pending = (|(eligible & above_cur)) ? (eligible & above_cur) : eligible;
+  assign rotate_pick = pick_pending & (~pick_pending + 1'b1);
+  assign stay = |(eligible & cur_q & under_weight);
+
+  // Eligibility is registered for timing, so it lags the indices by a cycle. A pick
+  // therefore blocks the next cycle (pick_valid_q), and a context entering ACTIVE starts
+  // from a cleared copy, so a stale copy never grants a slot or a credit twice.
+  assign pick_fire = sweep_done_i && !pick_valid_q && (inflight_q < SlotBits'(FetchSlots)) &&
+                     (|eligible);
+  assign pick_hot = pick_fire ? (stay ? cur_q : rotate_pick) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_q <= NUM_CTX'(1) << (NUM_CTX - 1);
+      run_q <= '0;
+      eligible_q <= '0;
+      inflight_q <= '0;
+    end else begin
+      eligible_q <= fetchable;
+      if (pick_fire) begin
+        cur_q <= pick_hot;
+        run_q <= stay ? run_q + 1'b1 : RunBits'(1);
+      end
+      inflight_q <= inflight_q + SlotBits'(pick_fire) - SlotBits'(pop);
+    end
+  end
+
+  // FETCH REQUEST
+  // A pick reserves the completion slot and moves the fetch index at once. The request
+  // address is formed one cycle later and split at bit 32 as a carry select.
+  fetch_meta_t                 pick_meta;
+  logic        [  NUM_CTX-1:0] pick_ctx_q;
+  logic        [IndexBits-1:0] pick_index_q;
+  logic        [         63:0] pick_base;
+  logic        [          3:0] pick_log2;
+  logic        [IndexBits-1:0] pick_slot;
+  logic        [         32:0] addr_low;
+  logic        [         31:0] addr_high;
+  logic                        req_valid_q;
+  dma_rd_req_t                 req_q;
+  logic                        req_load;
+
+  always_comb begin
+    pick_meta = '0;
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      if (pick_hot[c]) begin
+        pick_meta.ctx = pick_meta.ctx | CtxBits'(c);
+        pick_meta.sq_index = pick_meta.sq_index | sq_fetch_q[c];
+        pick_meta.seq = pick_meta.seq | cq_reserved_q[c];
+      end
+    end
+  end
+
+  always_comb begin
+    pick_base = '0;
+    pick_log2 = '0;
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      if (pick_ctx_q[c]) begin
+        pick_base = pick_base | cfg_i[c].sq_base;
+        pick_log2 = pick_log2 | cfg_i[c].sq_log2;
+      end
+    end
+  end
+
+  assign pick_slot = pick_index_q & IndexBits'(ring_size(pick_log2) - SizeBits'(1));
+  assign addr_low  = {1'b0, pick_base[31:0]} + (33'(pick_slot) << DescShift);
+  assign addr_high = addr_low[32] ? pick_base[63:32] + 32'd1 : pick_base[63:32];
+  assign req_load  = pick_valid_q && (!req_valid_q || rd_req_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      req_valid_q  <= 1'b0;
+    end else begin
+      if (pick_fire) pick_valid_q <= 1'b1;
+      else if (req_load) pick_valid_q <= 1'b0;
+      if (req_load) req_valid_q <= 1'b1;
+      else if (rd_req_ready_i) req_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_fire) begin
+      pick_ctx_q   <= pick_hot;
+      pick_index_q <= pick_meta.sq_index;
+    end
+    if (req_load) begin
+      req_q.client <= '0;
+      req_q.tag <= ClientTagBits'(ctx_encode(pick_ctx_q));
+      req_q.addr <= {addr_high, addr_low[31:0]};
+      req_q.beats <= XferBeatsBits'(DescBeats);
+    end
+  end
+
+  assign rd_req_valid_o = req_valid_q;
+  assign rd_req_o = req_q;
+
+  // DESCRIPTOR ASSEMBLY
+  // Beats return in request order, so the oldest pick owns every arriving beat.
+  logic                    beat_take;
+  logic     [BeatBits-1:0] assembly_q           [DescBeats-1];
+  logic                    read_error_q;
+  fetched_t                fetched_push;
+  logic                    meta_valid;
+  logic                    meta_ready;
+  logic                    fetched_ready;
+  logic     [SlotBits-1:0] meta_count;
+  logic     [SlotBits-1:0] fetched_count;
+  logic                    unused_meta_full;
+  logic                    unused_meta_empty;
+  logic                    unused_fetched_full;
+  logic                    unused_fetched_empty;
+
+  assign beat_take   = rd_beat_valid_i && (rd_beat_i.client == '0);
+  assign desc_arrive = beat_take && rd_beat_i.last;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned b = 0; b < DescBeats - 1; b++) begin
+      if (beat_take && rd_beat_i.beat == XferBeatsBits'(b)) assembly_q[b] <= rd_beat_i.data;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) read_error_q <= 1'b0;
+    else if (desc_arrive) read_error_q <= 1'b0;
+    else if (beat_take) read_error_q <= read_error_q | rd_beat_i.error;
+  end
+
+  assign fetched_push.meta = meta_head;
+  assign fetched_push.read_error = read_error_q | rd_beat_i.error;
+  assign fetched_push.desc = slx_desc_t'({
+    rd_beat_i.data, assembly_q[2], assembly_q[1], assembly_q[0]
+  });
+
+  slx_fifo #(
+      .Depth(FetchSlots),
+      .T    (fetch_meta_t)
+  ) u_meta_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(pick_fire),
+      .push_ready_o(meta_ready),
+      .push_data_i (pick_meta),
+      .pop_valid_o (meta_valid),
+      .pop_ready_i (desc_arrive),
+      .pop_data_o  (meta_head),
+      .count_o     (meta_count),
+      .full_o      (unused_meta_full),
+      .empty_o     (unused_meta_empty)
+  );
+
+  logic     head_valid;
+  fetched_t head;
+
+  slx_fifo #(
+      .Depth(FetchSlots),
+      .T    (fetched_t)
+  ) u_fetched_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(desc_arrive),
+      .push_ready_o(fetched_ready),
+      .push_data_i (fetched_push),
+      .pop_valid_o (head_valid),
+      .pop_ready_i (pop),
+      .pop_data_o  (head),
+      .count_o     (fetched_count),
+      .full_o      (unused_fetched_full),
+      .empty_o     (unused_fetched_empty)
+  );
+
+  // VALIDATION
+  slx_status_e check_status;
+  slx_status_e head_status;
+  slx_job_t    head_job;
+  logic        head_aborting;
+
+  slx_ring_check #(
+      .W(W)
+  ) u_check (
+      .desc_i  (head.desc),
+      .status_o(check_status)
+  );
+
+  assign head_aborting = |(abort_o & ctx_onehot(head.meta.ctx));
+
+  // Secret jobs end as KEY_ERROR because no key port is attached yet.
+  always_comb begin
+    head_status = check_status;
+    if (check_status == ST_DONE && head.desc.secret) head_status = ST_KEY_ERROR;
+    if (head.read_error) head_status = ST_DESC_ERROR;
+    if (head_aborting) head_status = ST_ABORTED;
+  end
+
+  always_comb begin
+    head_job.ctx = head.meta.ctx;
+    head_job.sq_index = head.meta.sq_index;
+    head_job.seq = head.meta.seq;
+    head_job.opcode = slx_opcode_e'(head.desc.opcode);
+    head_job.ct = head.desc.ct;
+    head_job.secret = head.desc.secret;
+    head_job.irq = head.desc.irq;
+    head_job.width = head.desc.width;
+    head_job.key_handle = head.desc.key_handle;
+    head_job.tag = head.desc.tag;
+    head_job.a_addr = head.desc.a_addr;
+    head_job.b_addr = head.desc.b_addr;
+    head_job.res_addr = head.desc.res_addr;
+    head_job.status = head_status;
+    if (head.read_error) begin
+      head_job.opcode = slx_opcode_e'('0);
+      head_job.ct = 1'b0;
+      head_job.secret = 1'b0;
+      head_job.irq = 1'b0;
+      head_job.width = '0;
+      head_job.key_handle = '0;
+      head_job.tag = '0;
+      head_job.a_addr = '0;
+      head_job.b_addr = '0;
+      head_job.res_addr = '0;
+    end
+  end
+
+  // DISPATCH AND ERROR PATH
+  // Both outputs load from the buffer head, so each leaves in fetch order. The target
+  // core is picked among those ready, rotating from the last one used.
+  logic     [NUM_CORES-1:0] disp_valid_q;
+  slx_job_t                 disp_job_q;
+  logic     [NUM_CORES-1:0] last_core_q;
+  logic     [NUM_CORES-1:0] core_avail;
+  logic     [NUM_CORES-1:0] core_above;
+  logic     [NUM_CORES-1:0] core_pending;
+  logic     [NUM_CORES-1:0] core_pick;
+  logic                     disp_fire;
+  logic                     disp_open;
+  logic                     err_valid_q;
+  slx_job_t                 err_job_q;
+  logic                     err_open;
+  logic                     to_err;
+  logic                     pop_to_err;
+  logic                     pop_to_disp;
+
+  assign disp_fire  = |(disp_valid_q & disp_ready_i);
+  assign disp_open  = !(|disp_valid_q) || disp_fire;
+  assign core_avail = disp_ready_i & ~disp_valid_q;
+
+  always_comb begin
+    core_above = '0;
+    for (int unsigned k = 1; k < NUM_CORES; k++) begin
+      core_above[k] = core_above[k-1] | last_core_q[k-1];
+    end
+  end
+
+  assign core_pending = (|(core_avail & core_above)) ? (core_avail & core_above) : core_avail;
+  assign core_pick = core_pending & (~core_pending + 1'b1);
+
+  assign err_open = !err_valid_q || err_ready_i;
+  assign to_err = head_status != ST_DONE;
+  assign pop_to_err = sweep_done_i && head_valid && to_err && err_open;
+  assign pop_to_disp = sweep_done_i && head_valid && !to_err && disp_open && (|core_avail);
+  assign pop = pop_to_err || pop_to_disp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      disp_valid_q <= '0;
+      last_core_q  <= NUM_CORES'(1) << (NUM_CORES - 1);
+      err_valid_q  <= 1'b0;
+    end else begin
+      if (pop_to_disp) begin
+        disp_valid_q <= core_pick;
+        last_core_q  <= core_pick;
+      end else if (disp_fire) begin
+        disp_valid_q <= '0;
+      end
+      if (pop_to_err) err_valid_q <= 1'b1;
+      else if (err_ready_i) err_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pop_to_disp) disp_job_q <= head_job;
+    if (pop_to_err) err_job_q <= head_job;
+  end
+
+  assign disp_valid_o = disp_valid_q;
+  assign disp_job_o = disp_job_q;
+  assign err_valid_o = err_valid_q;
+  assign err_job_o = err_job_q;
+
+  // ASSERTIONS
+  logic [NUM_CORES+$bits(slx_job_t)-1:0] disp_payload;
+  assign disp_payload = {disp_valid_o, disp_job_o};
+
+  `SLX_ASSERT_HANDSHAKE(RdReqStable, rd_req_valid_o, rd_req_ready_i, rd_req_o, clk_i, rst_ni)
+  `SLX_ASSERT_HANDSHAKE(DispStable, |disp_valid_o, disp_fire, disp_payload, clk_i, rst_ni)
+  `SLX_ASSERT_HANDSHAKE(ErrStable, err_valid_o, err_ready_i, err_job_o, clk_i, rst_ni)
+  `SLX_ASSERT(DispOneHot, $onehot0(disp_valid_o), clk_i, rst_ni)
+  `SLX_ASSERT(DispValidJob, |disp_valid_o |-> disp_job_o.status == ST_DONE, clk_i, rst_ni)
+  `SLX_ASSERT(ErrInvalidJob, err_valid_o |-> err_job_o.status != ST_DONE, clk_i, rst_ni)
+  `SLX_ASSERT(MetaRoom, pick_fire |-> meta_ready, clk_i, rst_ni)
+  `SLX_ASSERT(BeatOwned, desc_arrive |-> meta_valid && fetched_ready, clk_i, rst_ni)
+  `SLX_ASSERT(
+      BeatIndex,
+      beat_take |-> rd_beat_i.beat < XferBeatsBits'(DescBeats) && rd_beat_i.last == (rd_beat_i.beat == XferBeatsBits'(DescBeats - 1)),
+      clk_i, rst_ni)
+  `SLX_ASSERT(BeatTag, beat_take |-> meta_valid && rd_beat_i.tag == ClientTagBits'(meta_head.ctx),
+              clk_i, rst_ni)
+  `SLX_ASSERT(InflightCount, 32'(inflight_q) == 32'(meta_count) + 32'(fetched_count), clk_i, rst_ni)
+  `SLX_ASSERT(InflightBound, inflight_q <= SlotBits'(FetchSlots), clk_i, rst_ni)
+  `SLX_ASSERT(NoticeUnknownCtx, notice_valid_i |-> 32'(notice_ctx_i) < NUM_CTX, clk_i, rst_ni)
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : gen_ctx_assert
+    logic                 enabled;
+    logic [IndexBits-1:0] fetch_ahead;
+    logic [IndexBits-1:0] posted;
+
+    assign enabled = state_q[c] != CTX_DISABLED;
+    assign fetch_ahead = (sq_fetch_q[c] - sq_head_q[c]) & sq_mask[c];
+    assign posted = (cfg_i[c].sq_tail - sq_head_q[c]) & sq_mask[c];
+
+    `SLX_ASSERT(CreditBound, enabled |-> 32'(outstanding[c]) <= CreditJobs, clk_i, rst_ni)
+    `SLX_ASSERT(CqBound, enabled |-> SizeBits'(cq_used[c]) <= ring_size(cfg_i[c].cq_log2), clk_i,
+                rst_ni)
+    `SLX_ASSERT(TailBehindReserved, enabled |-> outstanding[c] <= cq_used[c], clk_i, rst_ni)
+    `SLX_ASSERT(FetchBehindTail, enabled |-> fetch_ahead <= posted, clk_i, rst_ni)
+    `SLX_ASSERT(PostedBound, enabled |-> SizeBits'(posted) <= ring_size(cfg_i[c].sq_log2), clk_i,
+                rst_ni)
+    `SLX_ASSERT(FetchReserved, enabled |-> fetch_ahead <= outstanding[c], clk_i, rst_ni)
+    `SLX_ASSERT(NoticeNotIdle, notice_hot[c] |-> !idle[c], clk_i, rst_ni)
+    `SLX_ASSERT(IdleWhenDisabled, !enabled |-> idle[c], clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+    // Shadow order: every context leaves the buffer in slot order and ring order.
+    logic [IndexBits-1:0] next_seq_q;
+    logic [IndexBits-1:0] next_index_q;
+    logic [IndexBits-1:0] last_disp_seq_q;
+    logic                 disp_seen_q;
+    logic                 pop_here;
+    logic                 disp_here;
+    logic [IndexBits-1:0] disp_step;
+
+    assign pop_here  = pop && head.meta.ctx == CtxBits'(c);
+    assign disp_here = disp_fire && disp_job_o.ctx == CtxBits'(c);
+    assign disp_step = (disp_job_o.seq - last_disp_seq_q) & cq_mask[c];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        next_seq_q <= '0;
+        next_index_q <= '0;
+        last_disp_seq_q <= '0;
+        disp_seen_q <= 1'b0;
+      end else if (enable_rise[c]) begin
+        next_seq_q   <= '0;
+        next_index_q <= '0;
+        disp_seen_q  <= 1'b0;
+      end else begin
+        if (abort_done[c]) next_index_q <= cfg_i[c].sq_tail;
+        if (pop_here) begin
+          next_seq_q   <= (next_seq_q + 1'b1) & cq_mask[c];
+          next_index_q <= (next_index_q + 1'b1) & sq_mask[c];
+        end
+        if (disp_here) begin
+          last_disp_seq_q <= disp_job_o.seq;
+          disp_seen_q <= 1'b1;
+        end
+      end
+    end
+
+    `SLX_ASSERT(PopSeqOrder, pop_here |-> head.meta.seq == next_seq_q, clk_i, rst_ni)
+    `SLX_ASSERT(PopIndexOrder, pop_here |-> head.meta.sq_index == next_index_q, clk_i, rst_ni)
+    `SLX_ASSERT(DispSeqOrder,
+                disp_here && disp_seen_q |-> disp_step != '0 && SizeBits'(disp_step) <= ring_size(
+                    cfg_i[c].cq_log2
+                ),
+                clk_i, rst_ni)
+`endif
+  end
+
+`ifdef FORMAL
+  // INVARIANTS FOR THE PROOF
+  for (genvar c = 0; c < NUM_CTX; c++) begin : gen_ctx_formal
+    always @(posedge clk_i) begin
+      if (rst_ni && state_q[c] != CTX_DISABLED) begin
+        assert (32'(outstanding[c]) <= CreditJobs);
+        assert (SizeBits'(cq_used[c]) <= ring_size(cfg_i[c].cq_log2));
+        assert (outstanding[c] <= cq_used[c]);
+        assert (((sq_fetch_q[c] - sq_head_q[c]) & sq_mask[c]) <= outstanding[c]);
+      end
+      if (rst_ni && state_q[c] == CTX_DISABLED) assert (idle[c]);
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert (inflight_q <= SlotBits'(FetchSlots));
+      assert (32'(inflight_q) == 32'(meta_count) + 32'(fetched_count));
+      assert ((disp_valid_q & (disp_valid_q - 1'b1)) == '0);
+    end
+  end
+`endif
+
+  // UNUSED
+  logic unused_beat;
+  assign unused_beat = ^{rd_beat_i.tag, meta_valid, meta_ready, fetched_ready, meta_count,
+                         fetched_count};
+
+endmodule
