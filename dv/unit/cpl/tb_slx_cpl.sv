@@ -1,0 +1,682 @@
+// Stand-in cores and ring around slx_cpl, with slx_dma and the AXI memory model.
+module tb_slx_cpl;
+
+  import slx_pkg::*;
+  import slx_axi_pkg::*;
+  import tb_util_pkg::*;
+
+  parameter int unsigned W = 256;
+  parameter int unsigned NUM_CORES = 3;
+  parameter int unsigned NUM_CTX = 4;
+  localparam int unsigned CreditJobs = 4 * NUM_CORES;
+  localparam int unsigned FW = 2 * ((W + 2 + 127) / 128);
+  localparam int unsigned RA = $clog2(3 * FW);
+  localparam longint unsigned ResultBase = 64'h0000_0010_0000_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  // The reset falls after time zero, so the asynchronous resets see an edge.
+  initial #1 rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  // DUT AND PARTNERS
+  slx_ctx_cfg_t [NUM_CTX-1:0] cfg;
+  logic clear_done;
+  logic [NUM_CORES-1:0] res_slot_ready;
+  logic [NUM_CORES-1:0] res_wr_valid;
+  logic [NUM_CORES-1:0][RA-1:0] res_wr_addr;
+  logic [NUM_CORES-1:0][63:0] res_wr_data;
+  logic [NUM_CORES-1:0] res_done_valid;
+  slx_result_t [NUM_CORES-1:0] res_done;
+  logic [NUM_CORES-1:0] res_done_ready;
+  logic err_valid;
+  slx_job_t err_job;
+  logic err_ready;
+  logic wr_req_valid;
+  dma_wr_req_t wr_req;
+  logic wr_req_ready;
+  logic wr_data_valid;
+  logic [DataBits-1:0] wr_data;
+  logic wr_data_ready;
+  logic wr_done_valid;
+  dma_wr_done_t wr_done;
+  logic notice_valid;
+  logic [CtxBits-1:0] notice_ctx;
+  logic record_error_valid;
+  logic [CtxBits-1:0] record_error_ctx;
+  logic [NUM_CTX-1:0] irq_done;
+  logic [NUM_CTX-1:0] irq_error;
+  logic count_done;
+  logic count_error;
+  logic count_fault;
+  logic count_rerun;
+  logic [7:0] coal_count;
+  logic [15:0] coal_timeout;
+  axi_req_t axi_req;
+  axi_rsp_t axi_rsp;
+
+  slx_cpl #(
+      .W        (W),
+      .NUM_CORES(NUM_CORES),
+      .NUM_CTX  (NUM_CTX)
+  ) u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .clear_done_o        (clear_done),
+      .cfg_i               (cfg),
+      .res_slot_ready_o    (res_slot_ready),
+      .res_wr_valid_i      (res_wr_valid),
+      .res_wr_addr_i       (res_wr_addr),
+      .res_wr_data_i       (res_wr_data),
+      .res_done_valid_i    (res_done_valid),
+      .res_done_i          (res_done),
+      .res_done_ready_o    (res_done_ready),
+      .err_valid_i         (err_valid),
+      .err_job_i           (err_job),
+      .err_ready_o         (err_ready),
+      .wr_req_valid_o      (wr_req_valid),
+      .wr_req_o            (wr_req),
+      .wr_req_ready_i      (wr_req_ready),
+      .wr_data_valid_o     (wr_data_valid),
+      .wr_data_o           (wr_data),
+      .wr_data_ready_i     (wr_data_ready),
+      .wr_done_valid_i     (wr_done_valid),
+      .wr_done_i           (wr_done),
+      .notice_valid_o      (notice_valid),
+      .notice_ctx_o        (notice_ctx),
+      .record_error_valid_o(record_error_valid),
+      .record_error_ctx_o  (record_error_ctx),
+      .irq_done_o          (irq_done),
+      .irq_error_o         (irq_error),
+      .count_done_o        (count_done),
+      .count_error_o       (count_error),
+      .count_fault_o       (count_fault),
+      .count_rerun_o       (count_rerun),
+      .coal_count_i        (coal_count),
+      .coal_timeout_i      (coal_timeout)
+  );
+
+  slx_dma #(
+      .NUM_CORES(NUM_CORES)
+  ) u_dma (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .axi_req_o      (axi_req),
+      .axi_rsp_i      (axi_rsp),
+      .rd_req_valid_i ('0),
+      .rd_req_i       ('0),
+      .rd_req_ready_o (),
+      .rd_beat_valid_o(),
+      .rd_beat_o      (),
+      .wr_req_valid_i (wr_req_valid),
+      .wr_req_i       (wr_req),
+      .wr_req_ready_o (wr_req_ready),
+      .wr_data_valid_i(wr_data_valid),
+      .wr_data_i      (wr_data),
+      .wr_data_ready_o(wr_data_ready),
+      .wr_done_valid_o(wr_done_valid),
+      .wr_done_o      (wr_done)
+  );
+
+  tb_axi_mem u_mem (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (axi_req),
+      .rsp_o (axi_rsp)
+  );
+
+  // JOBS
+  typedef struct {
+    slx_job_t job;
+    bit error_path;
+    slx_status_e status;  // final status from the core
+    bit write_data;
+    bit rerun;
+    logic [IterBits-1:0] iterations;
+    logic [63:0] words[3][$];
+    bit write_fails;  // an error response is injected in the result area
+    bit done;
+  } job_info_t;
+
+  job_info_t jobs[$];
+  int unsigned job_of[NUM_CTX][longint unsigned];  // by sequence number
+
+  // RING MODEL
+  logic [IndexBits-1:0] reserved[NUM_CTX];
+  logic [IndexBits-1:0] expect_seq[NUM_CTX];
+  int unsigned open_jobs[NUM_CTX];
+  int unsigned sq_counter[NUM_CTX];
+  longint unsigned result_cursor = ResultBase;
+  int unsigned jobs_left = 0;
+  int unsigned jobs_done = 0;
+  bit gen_on = 0;
+
+  function automatic int unsigned ring_size(input int unsigned c);
+    return 1 << cfg[c].cq_log2;
+  endfunction
+
+  function automatic int unsigned credit(input int unsigned c);
+    return (ring_size(c) < CreditJobs) ? ring_size(c) : CreditJobs;
+  endfunction
+
+  function automatic int unsigned field_bytes(input int unsigned w);
+    return 16 * ((w + 2 + 127) / 128);
+  endfunction
+
+  function automatic int unsigned result_bytes(input job_info_t j);
+    return (j.job.opcode == OP_INV ? 1 : 3) * field_bytes(32'(j.job.width));
+  endfunction
+
+  function automatic bit result_written(input job_info_t j);
+    return j.write_data && !j.job.secret && !j.error_path;
+  endfunction
+
+  int unsigned core_queue[NUM_CORES][$];
+  int unsigned err_queue[$];
+
+  function automatic void new_job(input int unsigned c);
+    job_info_t   j;
+    int unsigned pick;
+    int unsigned bytes;
+    j.job = '0;
+    j.job.ctx = CtxBits'(c);
+    j.job.seq = reserved[c];
+    j.job.sq_index = IndexBits'(sq_counter[c]);
+    j.job.opcode = chance(50) ? OP_XGCD : OP_INV;
+    j.job.ct = chance(30);
+    j.job.secret = chance(12);
+    j.job.irq = chance(8);
+    j.job.width = WidthBits'(range(64, W));
+    j.job.tag = rand64();
+    j.job.status = ST_DONE;
+    j.error_path = chance(25);
+    j.rerun = 1'b0;
+    j.iterations = '0;
+    j.write_fails = 0;
+    j.done = 0;
+    if (j.error_path) begin
+      pick = range(0, 5);
+      j.job.status = (pick == 0) ? ST_BAD_OPCODE : (pick == 1) ? ST_BAD_WIDTH :
+                     (pick == 2) ? ST_BAD_BUFFER : (pick == 3) ? ST_RESERVED_SET :
+                     (pick == 4) ? ST_DESC_ERROR : ST_ABORTED;
+      j.status = j.job.status;
+      j.write_data = 0;
+    end else begin
+      pick = range(0, 19);
+      j.status = (pick < 12) ? ST_DONE : (pick < 14) ? ST_NOT_INVERTIBLE :
+                 (pick < 15) ? ST_ZERO_OPERAND : (pick < 16) ? ST_RANGE_ERROR :
+                 (pick < 17) ? ST_FAULT : (pick < 18) ? ST_ABORTED : ST_KEY_ERROR;
+      j.write_data = (j.status == ST_DONE || j.status == ST_NOT_INVERTIBLE ||
+                      (j.job.ct && (j.status == ST_ZERO_OPERAND || j.status == ST_RANGE_ERROR)));
+      j.rerun = chance(10);
+      j.iterations = IterBits'(rand64());
+      for (int unsigned f = 0; f < 3; f++) begin
+        for (int unsigned i = 0; i < field_bytes(32'(j.job.width)) / 8; i++) begin
+          j.words[f].push_back(rand64());
+        end
+      end
+    end
+
+    // a fresh result area, sometimes just before a page end
+    bytes = result_bytes(j);
+    result_cursor += 16 * longint'(range(0, 4));
+    if (chance(30)) result_cursor = ((result_cursor >> 12) + 2) * 4096 - 16 * longint'(range(1, 8));
+    j.job.res_addr = result_cursor;
+    result_cursor += longint'(bytes);
+    if (result_written(j) && chance(6)) begin
+      j.write_fails = 1;
+      u_mem.error_map[(j.job.res_addr>>4)+longint'(range(0, bytes/16-1))] = chance(50) ?
+          RESP_SLVERR : RESP_DECERR;
+    end
+
+    jobs.push_back(j);
+    job_of[c][longint'(reserved[c])] = jobs.size() - 1;
+    reserved[c] = (reserved[c] + 1'b1) & IndexBits'(2 * ring_size(c) - 1);
+    sq_counter[c]++;
+    open_jobs[c]++;
+    if (j.error_path) err_queue.push_back(jobs.size() - 1);
+    else core_queue[range(0, NUM_CORES-1)].push_back(jobs.size() - 1);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && gen_on && jobs_left > 0 && chance(40)) begin
+      int unsigned c;
+      c = range(0, NUM_CTX - 1);
+      if (cfg[c].enable && open_jobs[c] < credit(c)) begin
+        new_job(c);
+        jobs_left--;
+      end
+    end
+  end
+
+  // ERROR PATH
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid <= 1'b0;
+    end else begin
+      if (err_valid && err_ready) void'(err_queue.pop_front());
+      if (err_valid && !err_ready) begin
+        // hold
+      end else if (err_queue.size() > 0 && chance(70)) begin
+        err_valid <= 1'b1;
+        err_job   <= jobs[err_queue[0]].job;
+      end else begin
+        err_valid <= 1'b0;
+      end
+    end
+  end
+
+  // STAND-IN CORES
+  typedef enum {
+    CORE_IDLE,
+    CORE_RUN,
+    CORE_SLOT,
+    CORE_WRITE,
+    CORE_DONE
+  } core_state_e;
+
+  core_state_e core_state[NUM_CORES];
+  int unsigned core_job  [NUM_CORES];
+  int unsigned core_wait [NUM_CORES];
+  int unsigned core_field[NUM_CORES];
+  int unsigned core_word [NUM_CORES];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      res_wr_valid   <= '0;
+      res_done_valid <= '0;
+      for (int unsigned k = 0; k < NUM_CORES; k++) core_state[k] = CORE_IDLE;
+    end else begin
+      for (int unsigned k = 0; k < NUM_CORES; k++) begin
+        res_wr_valid[k] <= 1'b0;
+        case (core_state[k])
+          CORE_IDLE: begin
+            if (core_queue[k].size() > 0) begin
+              core_job[k]   = core_queue[k].pop_front();
+              core_wait[k]  = chance(30) ? range(0, 3) : range(5, 300);
+              core_state[k] = CORE_RUN;
+            end
+          end
+          CORE_RUN: begin
+            if (core_wait[k] > 0) core_wait[k]--;
+            else core_state[k] = CORE_SLOT;
+          end
+          CORE_SLOT: begin
+            if (res_slot_ready[k]) begin
+              core_field[k] = 0;
+              core_word[k]  = 0;
+              core_state[k] = jobs[core_job[k]].write_data ? CORE_WRITE : CORE_DONE;
+            end
+          end
+          CORE_WRITE: begin
+            if (!chance(20)) begin
+              job_info_t j;
+              j = jobs[core_job[k]];
+              res_wr_valid[k] <= 1'b1;
+              res_wr_addr[k]  <= RA'(core_field[k] * FW + core_word[k]);
+              res_wr_data[k]  <= j.words[core_field[k]][core_word[k]];
+              core_word[k]++;
+              if (core_word[k] == j.words[core_field[k]].size()) begin
+                core_word[k] = 0;
+                core_field[k]++;
+                if (core_field[k] == ((j.job.opcode == OP_INV) ? 1 : 3)) core_state[k] = CORE_DONE;
+              end
+            end
+          end
+          default: begin
+            if (res_done_valid[k] && res_done_ready[k]) begin
+              res_done_valid[k] <= 1'b0;
+              core_state[k] = CORE_IDLE;
+            end else if (!res_done_valid[k]) begin
+              job_info_t j;
+              j = jobs[core_job[k]];
+              res_done_valid[k] <= 1'b1;
+              res_done[k] <= '{
+                  job: j.job,
+                  status: j.status,
+                  rerun: j.rerun,
+                  write_data: j.write_data,
+                  iterations: j.iterations
+              };
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  // EXPECTED RECORD
+  function automatic slx_record_t expected_record(input job_info_t j);
+    slx_record_t r;
+    int unsigned log2;
+    r = '0;
+    log2 = 32'(cfg[j.job.ctx].cq_log2);
+    r.tag = j.job.tag;
+    r.sq_index = j.job.sq_index;
+    r.status = j.status;
+    if (j.job.secret && (j.status == ST_NOT_INVERTIBLE || j.status == ST_ZERO_OPERAND ||
+                         j.status == ST_RANGE_ERROR)) begin
+      r.status = ST_DONE;
+    end
+    if (j.write_fails) r.status = ST_WRITE_ERROR;
+    r.flag_secret = j.job.secret;
+    r.flag_rerun = j.rerun;
+    r.phase = j.job.seq[log2];
+    r.iterations = (j.job.secret || j.error_path) ? '0 : j.iterations;
+    return r;
+  endfunction
+
+  function automatic longint unsigned record_addr(input job_info_t j);
+    int unsigned c;
+    c = 32'(j.job.ctx);
+    return cfg[c].cq_base + 16 * longint'(32'(j.job.seq) % ring_size(c));
+  endfunction
+
+  // COMPLETION CHECKS
+  int unsigned notices = 0;
+  int unsigned record_errors = 0;
+  int unsigned results_checked = 0;
+  int unsigned write_errors = 0;
+  int unsigned counts_expected[4];  // done, error, fault, rerun
+  int unsigned counts_seen[4];
+
+  function automatic int unsigned check_completion(input int unsigned c, input bit as_error);
+    job_info_t j;
+    int unsigned id;
+    longint unsigned raddr;
+    longint unsigned record_aw;
+    longint unsigned last_result_b;
+    bit record_fails;
+    slx_record_t expected;
+    if (!job_of[c].exists(longint'(expect_seq[c]))) begin
+      check(0, $sformatf("completion for context %0d seq %0d with no job", c, expect_seq[c]));
+      return 0;
+    end
+    id = job_of[c][longint'(expect_seq[c])];
+    j  = jobs[id];
+    job_of[c].delete(longint'(expect_seq[c]));
+    raddr = record_addr(j);
+    record_fails = u_mem.error_map.exists(raddr >> 4);
+    expected = expected_record(j);
+    check(as_error == record_fails, $sformatf(
+          "context %0d seq %0d record error %0b, expected %0b", c, j.job.seq, as_error, record_fails
+          ));
+
+    // record contents
+    if (!record_fails) begin
+      check(u_mem.memory.exists(raddr >> 4) && u_mem.memory[raddr>>4] == DataBits'(expected),
+            $sformatf(
+            "context %0d seq %0d record %h, expected %h",
+            c,
+            j.job.seq,
+            u_mem.memory[raddr>>4],
+            expected
+            ));
+      counts_expected[0]++;
+      if (expected.status != ST_DONE) counts_expected[1]++;
+      if (expected.status == ST_FAULT) counts_expected[2]++;
+      if (expected.flag_rerun) counts_expected[3]++;
+    end
+
+    // the record write and the result writes, from the memory log
+    record_aw = 0;
+    last_result_b = 0;
+    for (int i = u_mem.write_log.size() - 1; i >= 0; i--) begin
+      if (u_mem.write_log[i].addr == raddr && record_aw == 0)
+        record_aw = u_mem.write_log[i].aw_cycle;
+      if (u_mem.write_log[i].addr >= j.job.res_addr &&
+          u_mem.write_log[i].addr < j.job.res_addr + result_bytes(
+              j
+          )) begin
+        check(u_mem.write_log[i].b_cycle != 0, "result write without response before its record");
+        if (u_mem.write_log[i].b_cycle > last_result_b) last_result_b = u_mem.write_log[i].b_cycle;
+      end
+    end
+    check(record_aw != 0, $sformatf("no record write seen for context %0d seq %0d", c, j.job.seq));
+    if (result_written(j)) begin
+      check(last_result_b != 0 && last_result_b < record_aw, $sformatf(
+            "context %0d seq %0d record issued at %0d before result response at %0d",
+            c,
+            j.job.seq,
+            record_aw,
+            last_result_b
+            ));
+    end else begin
+      check(last_result_b == 0, $sformatf(
+            "context %0d seq %0d wrote a result it should not", c, j.job.seq));
+    end
+
+    // result contents
+    if (result_written(j) && !j.write_fails) begin
+      int unsigned fields;
+      int unsigned fbytes;
+      fields = (j.job.opcode == OP_INV) ? 1 : 3;
+      fbytes = field_bytes(32'(j.job.width));
+      for (int unsigned f = 0; f < fields; f++) begin
+        for (int unsigned b = 0; b < fbytes / 16; b++) begin
+          longint unsigned beat;
+          beat = (j.job.res_addr >> 4) + longint'(f * fbytes / 16 + b);
+          check(u_mem.memory.exists(beat
+                ) && u_mem.memory[beat] == {j.words[f][2*b+1], j.words[f][2*b]}, $sformatf(
+                "context %0d seq %0d field %0d beat %0d", c, j.job.seq, f, b));
+        end
+      end
+      results_checked++;
+    end
+    if (j.write_fails) write_errors++;
+
+    jobs[id].done = 1;
+    jobs_done++;
+    open_jobs[c]--;
+    expect_seq[c] = (expect_seq[c] + 1'b1) & IndexBits'(2 * ring_size(c) - 1);
+    return id;
+  endfunction
+
+  // COALESCING MODEL
+  int unsigned pending[NUM_CTX];
+  longint unsigned first_at[NUM_CTX];
+  longint unsigned now = 0;
+  int unsigned irq_events = 0;
+
+  function automatic void check_interrupts(input bit notice_irq);
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      bit expect_event;
+      bit had;
+      int unsigned limit;
+      limit = (coal_count == 0) ? 1 : 32'(coal_count);
+      had = pending[c] != 0;
+      expect_event = 0;
+      if (notice_valid && 32'(notice_ctx) == c) begin
+        pending[c]++;
+        if (pending[c] == 1) first_at[c] = now;
+        if (notice_irq || pending[c] >= limit) expect_event = 1;
+      end
+      if (had && coal_timeout != 0 && now - first_at[c] >= longint'(coal_timeout)) begin
+        expect_event = 1;
+      end
+      if (expect_event) pending[c] = 0;
+      if (irq_done[c] || expect_event)
+        check(irq_done[c] == expect_event, $sformatf(
+              "context %0d interrupt event %0b, expected %0b", c, irq_done[c], expect_event));
+      if (expect_event) irq_events++;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    now++;
+    if (!rst_n || !clear_done) begin
+      for (int unsigned c = 0; c < NUM_CTX; c++) pending[c] = 0;
+    end else begin
+      bit notice_irq;
+      notice_irq = 0;
+      if (notice_valid) begin
+        int unsigned id;
+        check(32'(notice_ctx) < NUM_CTX, "notice context out of range");
+        id = check_completion(32'(notice_ctx), 0);
+        notice_irq = jobs[id].job.irq;
+        notices++;
+      end
+      if (record_error_valid) begin
+        check(irq_error == (NUM_CTX'(1) << record_error_ctx), "error interrupt missing");
+        void'(check_completion(32'(record_error_ctx), 1));
+        record_errors++;
+      end else begin
+        check(irq_error == '0, "error interrupt without a record error");
+      end
+      check_interrupts(notice_irq);
+      counts_seen[0] += 32'(count_done);
+      counts_seen[1] += 32'(count_error);
+      counts_seen[2] += 32'(count_fault);
+      counts_seen[3] += 32'(count_rerun);
+    end
+  end
+
+  // RESET CHECKS
+  bit reset_window;
+
+  always @(posedge clk) begin
+    if (reset_window || !clear_done) begin
+      check(
+          res_slot_ready == '0 && res_done_ready == '0 && !err_ready && !wr_req_valid &&
+                !wr_data_valid && !notice_valid,
+          "completion port open before the sweep ended");
+    end
+    reset_window <= !rst_n;
+  end
+
+  // Each bank must read all zeros when the sweep ends.
+  int unsigned sweeps_checked = 0;
+
+  for (genvar k = 0; k < NUM_CORES; k++) begin : gen_sweep_check
+    for (genvar b = 0; b < 2; b++) begin : gen_bank
+      bit done_before = 0;
+      always @(posedge clk) begin
+        if (clear_done && !done_before) begin
+          bit clean;
+          clean = 1;
+          for (int unsigned a = 0; a < (1 << RA); a++) begin
+            if (u_dut.gen_ram[k].gen_bank[b].u_bank.storage_q[a] != '0) clean = 0;
+          end
+          check(clean, $sformatf("result RAM of core %0d bank %0d not cleared", k, b));
+          sweeps_checked++;
+        end
+        done_before = clear_done;
+      end
+    end
+  end
+
+  // SEQUENCE
+  task automatic configure(input bit enable);
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      cfg[c].enable = enable;
+    end
+  endtask
+
+  task automatic reset_models();
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      reserved[c]   = '0;
+      expect_seq[c] = '0;
+      open_jobs[c]  = 0;
+      job_of[c].delete();
+    end
+    for (int unsigned k = 0; k < NUM_CORES; k++) core_queue[k].delete();
+    err_queue.delete();
+  endtask
+
+  function automatic bit all_done();
+    for (int unsigned c = 0; c < NUM_CTX; c++) if (open_jobs[c] != 0) return 0;
+    return jobs_left == 0;
+  endfunction
+
+  task automatic run_jobs(input int unsigned count, input int unsigned limit);
+    jobs_left = count;
+    gen_on = 1;
+    for (int unsigned t = 0; t < limit && !all_done(); t++) @(posedge clk);
+    gen_on = 0;
+    check(all_done(), $sformatf("jobs still open after %0d cycles", limit));
+  endtask
+
+  initial begin
+    seed(64'd7_1305);
+    reset_window = 1;
+    cfg = '0;
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      cfg[c].cq_log2 = 4'(2 + c % 4);
+      cfg[c].cq_base = 64'h0000_0020_0000_0000 + 64'h1_0000 * longint'(c);
+    end
+    // this ring straddles a 4 GiB boundary
+    cfg[0].cq_log2 = 4'd4;
+    cfg[0].cq_base = 64'h0000_0003_FFFF_FF80;
+    // every record in slot 5 of the last context fails
+    u_mem.error_map[(cfg[NUM_CTX-1].cq_base>>4)+5] = RESP_SLVERR;
+    coal_count = 8'd3;
+    coal_timeout = 16'd40;
+    err_valid = 1'b0;
+    err_job = '0;
+    res_wr_valid = '0;
+    res_wr_addr = '0;
+    res_wr_data = '0;
+    res_done_valid = '0;
+    res_done = '0;
+    reset_models();
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    wait (clear_done);
+    @(posedge clk);
+    configure(1);
+
+    // first run
+    run_jobs(900, 400_000);
+    repeat (100) @(posedge clk);
+
+    // restart every context with new ring sizes and check the sequence starts over
+    configure(0);
+    repeat (3) @(posedge clk);
+    for (int unsigned c = 0; c < NUM_CTX; c++) cfg[c].cq_log2 = 4'(1 + (c + 1) % 5);
+    reset_models();
+    coal_count   = 8'd0;
+    coal_timeout = 16'd0;
+    configure(1);
+    run_jobs(500, 400_000);
+
+    // reset in mid-traffic, then a clean run
+    coal_count = 8'd5;
+    coal_timeout = 16'd25;
+    jobs_left = 400;
+    gen_on = 1;
+    repeat (1500) @(posedge clk);
+    rst_n = 1'b0;
+    gen_on = 0;
+    jobs_left = 0;
+    repeat (3) @(posedge clk);
+    configure(0);
+    reset_models();
+    rst_n = 1'b1;
+    wait (clear_done);
+    @(posedge clk);
+    configure(1);
+    run_jobs(600, 400_000);
+
+    for (int unsigned i = 0; i < 4; i++) begin
+      check(counts_seen[i] == counts_expected[i], $sformatf(
+            "counter %0d pulses %0d, expected %0d", i, counts_seen[i], counts_expected[i]));
+    end
+    check(u_mem.protocol_errors == 0, $sformatf("%0d AXI protocol errors", u_mem.protocol_errors));
+    check(write_errors > 0 && record_errors > 0, "error responses not exercised");
+    check(irq_events > 0, "no interrupt event");
+    check(sweeps_checked == 4 * NUM_CORES, $sformatf("%0d sweeps checked", sweeps_checked));
+    $display(
+        "completions %0d, notices %0d, record errors %0d, results %0d, write errors %0d, irq events %0d",
+        jobs_done, notices, record_errors, results_checked, write_errors, irq_events);
+    finish();
+  end
+
+  initial begin
+    #100_000_000;
+    check(0, "timeout");
+    finish();
+  end
+
+endmodule
