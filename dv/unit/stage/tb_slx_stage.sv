@@ -1,0 +1,756 @@
+// Unit testbench of slx_stage against staging done in exact integers.
+module tb_slx_stage
+  import slx_pkg::*;
+  import slx_axi_pkg::*;
+#(
+    parameter int unsigned W = 1024,
+    parameter int unsigned Jobs = 2000
+);
+
+  localparam int unsigned NumCtx = 4;
+  localparam int unsigned ClientId = 2;
+  localparam int unsigned BeatsMax = (W + 127) / 128;
+  localparam int unsigned ImageBits = 128 * BeatsMax;
+  localparam int unsigned Depth = 2 * BeatsMax;  // words in each staging bank
+  localparam int unsigned Latency = 3;  // word_start_i to the first word
+  localparam int unsigned MaxJobs = Jobs + 64;
+  localparam longint TimeoutCycles = 2000 * Jobs + 10000;
+  localparam int unsigned ResetAtJob = Jobs / 2;
+
+  typedef logic [ImageBits-1:0] image_t;
+
+  typedef enum int {
+    JOB_NEW,
+    JOB_STAGED,
+    JOB_TAKEN,
+    JOB_RELEASED,
+    JOB_LOST  // cut by reset
+  } job_state_e;
+
+  typedef enum int {
+    CORE_IDLE,
+    CORE_TAKING,
+    CORE_BUSY,
+    CORE_RELEASING
+  } core_state_e;
+
+  typedef struct {
+    int id;
+    bit operand;
+    logic [ClientTagBits-1:0] tag;
+    int beats;
+    int next;
+    int error_beat;
+    longint ready_at;
+  } read_t;
+
+  // CLOCK AND DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  logic clear_done;
+  logic disp_valid = 1'b0;
+  slx_job_t disp_job;
+  logic disp_ready;
+  logic [NumCtx-1:0] abort;
+  logic rd_req_valid;
+  dma_rd_req_t rd_req;
+  logic rd_req_ready;
+  logic rd_beat_valid;
+  dma_rd_beat_t rd_beat;
+  logic job_valid;
+  slx_staged_t job;
+  logic job_take;
+  logic word_start;
+  logic word_valid;
+  logic [63:0] word_a;
+  logic [63:0] word_b;
+  logic word_last;
+  logic release_job;
+
+  slx_stage #(
+      .W(W),
+      .NUM_CTX(NumCtx),
+      .ClientId(ClientId)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .clear_done_o(clear_done),
+      .disp_valid_i(disp_valid),
+      .disp_job_i(disp_job),
+      .disp_ready_o(disp_ready),
+      .abort_i(abort),
+      .rd_req_valid_o(rd_req_valid),
+      .rd_req_o(rd_req),
+      .rd_req_ready_i(rd_req_ready),
+      .rd_beat_valid_i(rd_beat_valid),
+      .rd_beat_i(rd_beat),
+      .job_valid_o(job_valid),
+      .job_o(job),
+      .job_take_i(job_take),
+      .word_start_i(word_start),
+      .word_valid_o(word_valid),
+      .word_a_o(word_a),
+      .word_b_o(word_b),
+      .word_last_o(word_last),
+      .release_i(release_job)
+  );
+
+  // RESULT COUNTS
+  import "DPI-C" function void exit(input int code);
+
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 30) $display("FAIL at %0t: %s", $time, what);
+    end
+  endfunction
+
+  // EXACT STAGING
+  function automatic int trailing_zeros(input image_t value);
+    for (int i = 0; i < ImageBits; i++) begin
+      if (value[i]) return i;
+    end
+    return ImageBits;
+  endfunction
+
+  function automatic int bit_length(input image_t value);
+    for (int i = ImageBits - 1; i >= 0; i--) begin
+      if (value[i]) return i + 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic image_t random_image(input int bits);
+    image_t value;
+    for (int i = 0; i < ImageBits / 32; i++) value[32*i+:32] = $urandom;
+    if (bits < ImageBits) value &= ~({ImageBits{1'b1}} << bits);
+    return value;
+  endfunction
+
+  // a random number of at most bits bits, often shorter
+  function automatic image_t random_operand(input int bits);
+    int length;
+    length = ($urandom_range(3) == 0) ? 1 + $urandom_range(bits - 1) : bits;
+    return random_image(length);
+  endfunction
+
+  function automatic int random_power(input int w);
+    int pick;
+    pick = $urandom_range(9);
+    case (pick)
+      0, 1, 2, 3, 4: return 0;
+      5, 6: return $urandom_range(8, 1);
+      7, 8: return $urandom_range(w - 1);
+      default: return w - 1;
+    endcase
+  endfunction
+
+  // JOB TABLE
+  job_state_e job_state[MaxJobs];
+  slx_job_t job_token[MaxJobs];
+  int job_width[MaxJobs];
+  image_t job_a[MaxJobs];
+  image_t job_b[MaxJobs];
+  bit job_aborted[MaxJobs];
+  bit job_read_error[MaxJobs];
+  slx_status_e expect_status[MaxJobs];
+  int expect_power[MaxJobs];
+  bit expect_swap[MaxJobs];
+  int expect_bitlen_a[MaxJobs];
+  int expect_bitlen_b[MaxJobs];
+  image_t expect_a0[MaxJobs];
+  image_t expect_b0[MaxJobs];
+  int jobs_made = 0;
+
+  int kind_count[8];
+  int status_count[256];
+  int swaps = 0;
+  int big_powers = 0;
+
+  function automatic void make_job(input int id);
+    int w;
+    int power;
+    int room;
+    int kind;
+    image_t a;
+    image_t b;
+    image_t above;
+    int tz_a;
+    int tz_b;
+    int pick_width;
+    int pick_zero;
+    slx_job_t token;
+
+    pick_width = $urandom_range(5);
+    pick_zero  = $urandom_range(2);
+    case (pick_width)
+      0, 1: w = 64;
+      2, 3: w = 130;
+      default: w = W;
+    endcase
+    if (w > W) w = W;
+
+    kind  = $urandom_range(7);
+    power = random_power(w);
+    room  = w - power;
+    case (kind)
+      0, 1: begin  // random pair with a common power
+        a = random_operand(room) << power;
+        b = random_operand(room) << power;
+      end
+      2: begin  // stripped b even, so the stage swaps
+        a = (random_operand(room) | 1) << power;
+        b = random_operand(room > 1 ? room - 1 : 1) << (power + (room > 1 ? 1 : 0));
+        if (room > 2 && $urandom_range(1) == 0) b = b << $urandom_range(room - 2);
+        b &= ~({ImageBits{1'b1}} << w);
+      end
+      3: begin  // one or both operands zero
+        a = random_operand(w);
+        b = random_operand(w);
+        case (pick_zero)
+          0: a = '0;
+          1: b = '0;
+          default: begin
+            a = '0;
+            b = '0;
+          end
+        endcase
+      end
+      4: begin  // bits above w inside the last beat, maybe with a zero operand
+        a = random_operand(room) << power;
+        b = random_operand(room) << power;
+        if (w % 128 != 0) begin
+          above = image_t'(1) << $urandom_range(128 * ((w + 127) / 128) - 1, w);
+          if ($urandom_range(1) == 0) a |= above;
+          else b |= above;
+          if ($urandom_range(3) == 0) a &= above;
+        end
+      end
+      5: begin  // the largest common power
+        a = image_t'(1) << (w - 1);
+        b = ($urandom_range(1) == 0) ? a : image_t'(3) << (w - 2);
+        if ($urandom_range(1) == 0) {a, b} = {b, a};
+      end
+      6: begin  // small values
+        a = image_t'($urandom_range(9));
+        b = image_t'($urandom_range(9, 1));
+      end
+      default: begin  // equal operands, all ones at full width
+        a = ($urandom_range(1) == 0) ? ~({ImageBits{1'b1}} << w) : random_operand(w);
+        b = a;
+      end
+    endcase
+    kind_count[kind]++;
+
+    job_width[id] = w;
+    job_a[id] = a;
+    job_b[id] = b;
+    job_aborted[id] = 1'b0;
+    job_read_error[id] = 1'b0;
+
+    // expected staging
+    above = {ImageBits{1'b1}} << w;
+    if (|(a & above) || |(b & above)) expect_status[id] = ST_RANGE_ERROR;
+    else if (a == '0 || b == '0) expect_status[id] = ST_ZERO_OPERAND;
+    else expect_status[id] = ST_DONE;
+
+    if (expect_status[id] == ST_DONE) begin
+      tz_a = trailing_zeros(a);
+      tz_b = trailing_zeros(b);
+      expect_power[id] = (tz_a < tz_b) ? tz_a : tz_b;
+      expect_a0[id] = a >> expect_power[id];
+      expect_b0[id] = b >> expect_power[id];
+      expect_swap[id] = !expect_b0[id][0];
+      if (expect_swap[id]) {expect_a0[id], expect_b0[id]} = {expect_b0[id], expect_a0[id]};
+      expect_bitlen_a[id] = bit_length(expect_a0[id]);
+      expect_bitlen_b[id] = bit_length(expect_b0[id]);
+      if (expect_swap[id]) swaps++;
+      if (expect_power[id] >= 64) big_powers++;
+    end else begin
+      expect_power[id] = 0;
+      expect_swap[id] = 1'b0;
+      expect_a0[id] = image_t'(1);
+      expect_b0[id] = image_t'(1);
+      expect_bitlen_a[id] = 1;
+      expect_bitlen_b[id] = 1;
+    end
+
+    token.ctx = CtxBits'($urandom_range(NumCtx - 1));
+    token.sq_index = IndexBits'($urandom);
+    token.seq = IndexBits'($urandom);
+    token.opcode = ($urandom_range(1) == 0) ? OP_XGCD : OP_INV;
+    token.ct = 1'($urandom);
+    token.secret = 1'b0;
+    token.irq = 1'($urandom);
+    token.width = WidthBits'(w);
+    token.key_handle = $urandom;
+    token.tag = 64'(id);
+    token.a_addr = {20'($urandom), 32'(id), 12'h000};
+    token.b_addr = {20'($urandom), 32'(id), 12'h800};
+    token.res_addr = {$urandom, 28'($urandom), 4'h0};
+    token.status = ST_DONE;
+    job_token[id] = token;
+    job_state[id] = JOB_NEW;
+  endfunction
+
+  function automatic slx_status_e final_status(input int id);
+    if (job_aborted[id]) return ST_ABORTED;
+    if (job_read_error[id]) return ST_READ_ERROR;
+    return expect_status[id];
+  endfunction
+
+  // MODEL STATE
+  longint cycle = 0;
+  int cycles_since_reset = 0;
+  int resets = 0;
+  bit reset_done = 1'b0;
+  bit reset_window_ok;
+  bit clear_done_seen;
+
+  int disp_id;
+  int staged_order[$];
+  int dispatched = 0;
+  int taken_count = 0;
+  int released = 0;
+  int lost = 0;
+
+  read_t reads[$];
+  bit tag_busy[4];
+  longint last_ready_at;
+  int read_requests = 0;
+  int error_beats = 0;
+  int foreign_beats = 0;
+
+  int abort_left[NumCtx];
+  int aborted_jobs = 0;
+
+  core_state_e core_state;
+  int core_job;
+  int core_wait;
+  int core_streams_left;
+  int same_cycle_takes = 0;
+  int start_with_take = 0;
+  int restarts = 0;
+
+  bit stream_on;
+  int stream_job;
+  int stream_pos;
+  int stream_words;
+  bit stream_good;
+  int streams_checked = 0;
+  int drains_seen = 0;
+
+  function automatic int beats_of(input int w);
+    return (w + 127) / 128;
+  endfunction
+
+  function automatic int words_of(input int w);
+    return (w + 63) / 64;
+  endfunction
+
+  function automatic bit sweep_clean();
+    for (int i = 0; i < Depth; i++) begin
+      if (dut.gen_operand[0].gen_half[0].u_bank.storage_q[i] != '0) return 1'b0;
+      if (dut.gen_operand[0].gen_half[1].u_bank.storage_q[i] != '0) return 1'b0;
+      if (dut.gen_operand[1].gen_half[0].u_bank.storage_q[i] != '0) return 1'b0;
+      if (dut.gen_operand[1].gen_half[1].u_bank.storage_q[i] != '0) return 1'b0;
+    end
+    if (dut.gen_operand[0].gen_half[0].u_bank.read_data_o != '0) return 1'b0;
+    if (dut.gen_operand[0].gen_half[1].u_bank.read_data_o != '0) return 1'b0;
+    if (dut.gen_operand[1].gen_half[0].u_bank.read_data_o != '0) return 1'b0;
+    if (dut.gen_operand[1].gen_half[1].u_bank.read_data_o != '0) return 1'b0;
+    return (word_a == '0) && (word_b == '0);
+  endfunction
+
+  function automatic void check_offer(input int id);
+    slx_status_e status;
+    bit ok;
+    status = final_status(id);
+    ok = (job.job == job_token[id]) && (job.op_status == status);
+    if (status == ST_DONE) begin
+      ok &= (int'(job.power) == expect_power[id]) && (job.swap == expect_swap[id]);
+      ok &= (int'(job.bitlen_a) == expect_bitlen_a[id]);
+      ok &= (int'(job.bitlen_b) == expect_bitlen_b[id]);
+    end else begin
+      ok &= (job.power == '0) && !job.swap;
+      ok &= (job.bitlen_a == WidthBits'(1)) && (job.bitlen_b == WidthBits'(1));
+    end
+    check(ok, $sformatf(
+          "job %0d w %0d: seen %s %0d %0d %0d/%0d, expected %s %0d %0d %0d/%0d",
+          id,
+          job_width[id],
+          job.op_status.name(),
+          job.power,
+          job.swap,
+          job.bitlen_a,
+          job.bitlen_b,
+          status.name(),
+          expect_power[id],
+          expect_swap[id],
+          expect_bitlen_a[id],
+          expect_bitlen_b[id]
+          ));
+    status_count[status]++;
+  endfunction
+
+  // stream words after a substitution are a0 = b0 = 1
+  function automatic void expected_word(input int id, input int index, output logic [63:0] a,
+                                        output logic [63:0] b);
+    if (final_status(id) == ST_DONE) begin
+      a = 64'(expect_a0[id] >> (64 * index));
+      b = 64'(expect_b0[id] >> (64 * index));
+    end else begin
+      a = 64'(index == 0);
+      b = 64'(index == 0);
+    end
+  endfunction
+
+  // ONE CYCLE OF EVERY MODEL
+  // All models run in one block, so the order of events within an edge is explicit.
+  always @(posedge clk) begin
+    bit take_seen;
+    bit release_seen;
+    bit start_seen;
+    bit disp_seen;
+    bit request_seen;
+    int id;
+    logic [63:0] expect_a;
+    logic [63:0] expect_b;
+
+    cycle++;
+    if (!rst_n) begin
+      cycles_since_reset = 0;
+      reset_window_ok = 1'b1;
+      clear_done_seen = 1'b0;
+      for (int i = 0; i < jobs_made; i++) begin
+        if (job_state[i] inside {JOB_STAGED, JOB_TAKEN}) begin
+          job_state[i] = JOB_LOST;
+          lost++;
+        end
+      end
+      staged_order.delete();
+      reads.delete();
+      for (int t = 0; t < 4; t++) tag_busy[t] = 1'b0;
+      last_ready_at = 0;
+      for (int c = 0; c < NumCtx; c++) abort_left[c] = 0;
+      core_state = CORE_IDLE;
+      core_job   = -1;
+      stream_on  = 1'b0;
+      abort <= '0;
+      rd_req_ready <= 1'b0;
+      rd_beat_valid <= 1'b0;
+      job_take <= 1'b0;
+      word_start <= 1'b0;
+      release_job <= 1'b0;
+
+      // a job waits at the dispatch port through reset
+      if (!disp_valid && jobs_made < Jobs) begin
+        disp_id = jobs_made;
+        make_job(disp_id);
+        jobs_made++;
+        disp_valid <= 1'b1;
+        disp_job   <= job_token[disp_id];
+      end
+    end else begin
+      cycles_since_reset++;
+
+      // reset window and sweep
+      if (cycles_since_reset <= 1) begin
+        reset_window_ok &= !disp_ready && !job_valid && !rd_req_valid && !word_valid && !clear_done;
+      end
+      if (!clear_done) reset_window_ok &= !disp_ready && !job_valid && !rd_req_valid;
+      if (clear_done && !clear_done_seen) begin
+        clear_done_seen = 1'b1;
+        check(reset_window_ok, "output valid or ready during reset or the sweep");
+        check(cycles_since_reset <= 64 + Depth, $sformatf(
+              "sweep took %0d cycles", cycles_since_reset));
+        check(sweep_clean(),
+              "staging banks, read registers or word outputs not cleared by the sweep");
+      end
+
+      // events of this edge
+      take_seen = job_take && job_valid;
+      release_seen = release_job;
+      start_seen = word_start;
+      disp_seen = disp_valid && disp_ready;
+      request_seen = rd_req_valid && rd_req_ready;
+
+      // core: release before take, because both may come in one cycle
+      if (release_seen) begin
+        foreach (reads[i]) begin
+          if (reads[i].id == core_job) begin
+            drains_seen++;
+            break;
+          end
+        end
+        job_state[core_job] = JOB_RELEASED;
+        released++;
+        core_job = -1;
+      end
+      if (take_seen) begin
+        id = int'(job.job.tag);
+        check(staged_order.size() != 0 && staged_order[0] == id, $sformatf(
+              "job %0d taken out of dispatch order", id));
+        if (staged_order.size() != 0) void'(staged_order.pop_front());
+        check_offer(id);
+        job_state[id] = JOB_TAKEN;
+        taken_count++;
+        core_job = id;
+        core_streams_left = (final_status(id) == ST_DONE) ? 1 + ($urandom_range(3) == 0) :
+            $urandom_range(1);
+        core_wait = $urandom_range(6);
+      end
+
+      // word stream against the expected words
+      if (stream_on) begin
+        stream_pos++;
+        if (stream_pos >= Latency && stream_pos < Latency + stream_words) begin
+          expected_word(stream_job, stream_pos - Latency, expect_a, expect_b);
+          if (!(word_valid && word_a == expect_a && word_b == expect_b &&
+                word_last == (stream_pos == Latency + stream_words - 1))) begin
+            if (stream_good) begin
+              $display("job %0d word %0d: valid %0d a %h b %h last %0d, expected %h %h",
+                       stream_job, stream_pos - Latency, word_valid, word_a, word_b, word_last,
+                       expect_a, expect_b);
+            end
+            stream_good = 1'b0;
+          end
+        end else begin
+          if (word_valid) stream_good = 1'b0;
+        end
+        if (stream_pos == Latency + stream_words || start_seen) begin
+          if (stream_pos == Latency + stream_words) begin
+            check(stream_good, $sformatf("word stream of job %0d", stream_job));
+            streams_checked++;
+          end
+          stream_on = 1'b0;
+        end
+      end else begin
+        if (word_valid) check(1'b0, "word without a stream");
+      end
+      if (start_seen) begin
+        stream_on = 1'b1;
+        stream_job = core_job;
+        stream_pos = 0;
+        stream_words = words_of(job_width[core_job]);
+        stream_good = 1'b1;
+      end
+
+      // abort marks every staged job of the context that was not taken at this edge
+      foreach (staged_order[i]) begin
+        if (abort[int'(job_token[staged_order[i]].ctx)] && !job_aborted[staged_order[i]]) begin
+          job_aborted[staged_order[i]] = 1'b1;
+          aborted_jobs++;
+        end
+      end
+
+      // dispatch
+      if (disp_seen) begin
+        job_state[disp_id] = JOB_STAGED;
+        staged_order.push_back(disp_id);
+        dispatched++;
+      end
+
+      // read requests
+      if (request_seen) begin
+        read_t read;
+        id = int'(rd_req.addr[43:12]);
+        read.id = id;
+        read.operand = rd_req.addr[11];
+        read.tag = rd_req.tag;
+        read.beats = int'(rd_req.beats);
+        read.next = 0;
+        read.error_beat = ($urandom_range(99) < 6) ? $urandom_range(read.beats - 1) : -1;
+        read.ready_at = cycle + 64'(1 + $urandom_range(40));
+        if (read.ready_at < last_ready_at) read.ready_at = last_ready_at;
+        last_ready_at = read.ready_at;
+        check(id < jobs_made && (job_state[id] == JOB_STAGED || final_status(id
+              ) inside {ST_ABORTED, ST_READ_ERROR}) && rd_req.client == ClientBits'(ClientId) &&
+                  rd_req.addr == (read.operand ? job_token[id].b_addr : job_token[id].a_addr) &&
+                  read.beats == beats_of(
+              job_width[id]
+              ) && rd_req.tag[0] == read.operand && rd_req.tag[ClientTagBits-1:2] == '0 &&
+                  !tag_busy[rd_req.tag[1:0]],
+              $sformatf("read request %h tag %h beats %0d", rd_req.addr, rd_req.tag, rd_req.beats));
+        tag_busy[rd_req.tag[1:0]] = 1'b1;
+        reads.push_back(read);
+        read_requests++;
+      end
+
+      // DMA stand-in, in order, with random latency, gaps, errors and other clients
+      rd_req_ready  <= ($urandom_range(99) < 60);
+      rd_beat_valid <= 1'b0;
+      if (reads.size() != 0 && cycle >= reads[0].ready_at && $urandom_range(99) < 75) begin
+        image_t image;
+        image = reads[0].operand ? job_b[reads[0].id] : job_a[reads[0].id];
+        rd_beat_valid <= 1'b1;
+        rd_beat.client <= ClientBits'(ClientId);
+        rd_beat.tag <= reads[0].tag;
+        rd_beat.beat <= XferBeatsBits'(reads[0].next);
+        rd_beat.last <= (reads[0].next == reads[0].beats - 1);
+        if (reads[0].next == reads[0].error_beat) begin
+          rd_beat.error <= 1'b1;
+          rd_beat.data  <= {$urandom, $urandom, $urandom, $urandom};
+          job_read_error[reads[0].id] = 1'b1;
+          error_beats++;
+        end else begin
+          rd_beat.error <= 1'b0;
+          rd_beat.data  <= image[128*reads[0].next+:128];
+        end
+        reads[0].next++;
+        if (reads[0].next == reads[0].beats) begin
+          tag_busy[reads[0].tag[1:0]] = 1'b0;
+          void'(reads.pop_front());
+        end
+      end else if ($urandom_range(99) < 20) begin
+        rd_beat_valid <= 1'b1;
+        rd_beat.client <= ClientBits'((ClientId + 1 + $urandom_range(5)) % 8);
+        rd_beat.tag <= ClientTagBits'($urandom);
+        rd_beat.beat <= XferBeatsBits'($urandom);
+        rd_beat.last <= 1'($urandom);
+        rd_beat.error <= 1'($urandom);
+        rd_beat.data <= {$urandom, $urandom, $urandom, $urandom};
+        foreign_beats++;
+      end
+
+      // ring stand-in: a new job at once after reset, then with random gaps
+      if (disp_seen || !disp_valid) begin
+        disp_valid <= 1'b0;
+        if (jobs_made < Jobs && (cycles_since_reset == 1 || $urandom_range(3) == 0)) begin
+          disp_id = jobs_made;
+          make_job(disp_id);
+          jobs_made++;
+          disp_valid <= 1'b1;
+          disp_job   <= job_token[disp_id];
+        end
+      end
+
+      // aborts: rare level pulses per context
+      for (int c = 0; c < NumCtx; c++) begin
+        if (abort_left[c] > 0) abort_left[c]--;
+        else if ($urandom_range(599) == 0) abort_left[c] = $urandom_range(30, 1);
+        abort[c] <= (abort_left[c] > 0);
+      end
+
+      // core stand-in
+      job_take <= 1'b0;
+      word_start <= 1'b0;
+      release_job <= 1'b0;
+      case (core_state)
+        CORE_IDLE: begin
+          if (job_valid && !take_seen && $urandom_range(2) == 0) begin
+            job_take <= 1'b1;
+            core_state = CORE_TAKING;
+            if ($urandom_range(4) == 0) begin
+              word_start <= 1'b1;
+              start_with_take++;
+            end
+          end
+        end
+        CORE_TAKING: begin
+          if (take_seen) begin
+            core_state = CORE_BUSY;
+            if (start_seen) core_streams_left = (core_streams_left > 0) ? core_streams_left - 1 : 0;
+          end
+        end
+        CORE_BUSY: begin
+          if (stream_on) begin
+            if (stream_pos > 0 && $urandom_range(199) == 0) begin
+              word_start <= 1'b1;
+              restarts++;
+            end
+          end else if (core_wait > 0) begin
+            core_wait--;
+          end else if (core_streams_left > 0) begin
+            word_start <= 1'b1;
+            core_streams_left--;
+            core_wait = $urandom_range(4);
+          end else begin
+            release_job <= 1'b1;
+            core_state = CORE_RELEASING;
+            if (job_valid && $urandom_range(2) == 0) begin
+              job_take <= 1'b1;
+              same_cycle_takes++;
+            end
+          end
+        end
+        default: begin  // CORE_RELEASING
+          if (take_seen) begin
+            core_state = CORE_BUSY;
+          end else begin
+            core_state = CORE_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // RUN
+  initial begin
+    int idle;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // one reset in mid-traffic
+    wait (jobs_made >= ResetAtJob);
+    repeat ($urandom_range(20)) @(posedge clk);
+    rst_n <= 1'b0;
+    resets++;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // run until every job is released and the reads are drained
+    idle = 0;
+    while (idle < 100 && cycle < TimeoutCycles) begin
+      @(posedge clk);
+      if (jobs_made == Jobs && !disp_valid && staged_order.size() == 0 && core_job < 0 &&
+          reads.size() == 0) begin
+        idle++;
+      end else begin
+        idle = 0;
+      end
+    end
+    check(cycle < TimeoutCycles, "timeout");
+    check(
+        disp_ready && !job_valid && !rd_req_valid && int'(dut.slot_state_q[0]) == 0 &&
+          int'(dut.slot_state_q[1]) == 0,
+        "slots not free at the end");
+    begin
+      bit all_done;
+      all_done = 1'b1;
+      for (int i = 0; i < jobs_made; i++) begin
+        all_done &= job_state[i] inside {JOB_RELEASED, JOB_LOST};
+      end
+      check(all_done && jobs_made == Jobs, "every job released or cut by reset");
+    end
+    check(
+        swaps > 0 && (W <= 64 || big_powers > 0) && aborted_jobs > 0 && error_beats > 0 &&
+          status_count[ST_RANGE_ERROR] > 0 && status_count[ST_ZERO_OPERAND] > 0 &&
+          status_count[ST_READ_ERROR] > 0 && status_count[ST_ABORTED] > 0 &&
+          same_cycle_takes > 0 && start_with_take > 0 && drains_seen > 0,
+        "coverage of the test mix");
+
+    $display("W %0d: %0d jobs made, %0d dispatched, %0d taken, %0d released, %0d lost to reset", W,
+             jobs_made, dispatched, taken_count, released, lost);
+    $display("statuses: DONE %0d, RANGE %0d, ZERO %0d, READ_ERROR %0d, ABORTED %0d",
+             status_count[ST_DONE], status_count[ST_RANGE_ERROR], status_count[ST_ZERO_OPERAND],
+             status_count[ST_READ_ERROR], status_count[ST_ABORTED]);
+    $display("%0d swaps, %0d powers of 64 or more, %0d streams, %0d restarts, %0d drains", swaps,
+             big_powers, streams_checked, restarts, drains_seen);
+    $display(
+        "%0d reads, %0d error beats, %0d foreign beats, %0d take with release, %0d start with take",
+        read_requests, error_beats, foreign_beats, same_cycle_takes, start_with_take);
+    $display("kinds: %p", kind_count);
+    $display("%0d passed, %0d failed", passed, failed);
+    exit((failed != 0) ? 1 : 0);
+  end
+
+endmodule
