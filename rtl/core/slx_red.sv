@@ -189,14 +189,19 @@ module slx_red
     assign cand_drop[AbRead] = 1'b0;
 
     // late select
-    for (genvar i = 0; i < NA; i++) begin : g_select_bit
-      logic [AbLines-1:0] column_sum, column_carry;
-      for (genvar l = 0; l < AbLines; l++) begin : g_line
-        assign column_sum[l]   = cand_sum[l][i];
-        assign column_carry[l] = cand_carry[l][i];
+    always_comb begin
+      // The mask is built a whole slice at a time, and the bits above the
+      // vector are dropped.
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [64*NS-1:0] mask;
+      /* verilator lint_on UNUSEDSIGNAL */
+      select_sum   = '0;
+      select_carry = '0;
+      for (int l = 0; l < AbLines; l++) begin
+        for (int sl = 0; sl < NS; sl++) mask[sl*64+:64] = {64{sel[sl][l]}};
+        select_sum   = select_sum | (cand_sum[l] & mask[NA-1:0]);
+        select_carry = select_carry | (cand_carry[l] & mask[NA-1:0]);
       end
-      assign select_sum[i]   = |(sel[i/64] & column_sum);
-      assign select_carry[i] = |(sel[i/64] & column_carry);
     end
     assign select_drop = |(sel[0] & cand_drop);
 

@@ -245,14 +245,21 @@ module slx_red_bezout
   logic [N-1:0] select_sum, select_carry;
   logic select_drop;
 
-  for (genvar i = 0; i < N; i++) begin : g_select_bit
-    logic [BzLines-1:0] column_sum, column_carry;
-    for (genvar l = 0; l < BzLines; l++) begin : g_line
-      assign column_sum[l]   = cand_sum[l][i];
-      assign column_carry[l] = cand_carry[l][i];
+  // Each line is masked by its select bit of the owning slice, then the
+  // lines are ORed, so the loops stay short for any W.
+  always_comb begin
+    // The mask is built a whole slice at a time, and the bits above the
+    // vector are dropped.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [64*NS-1:0] mask;
+    /* verilator lint_on UNUSEDSIGNAL */
+    select_sum   = '0;
+    select_carry = '0;
+    for (int l = 0; l < BzLines; l++) begin
+      for (int sl = 0; sl < NS; sl++) mask[sl*64+:64] = {64{sel_i[sl][l]}};
+      select_sum   = select_sum | (cand_sum[l] & mask[N-1:0]);
+      select_carry = select_carry | (cand_carry[l] & mask[N-1:0]);
     end
-    assign select_sum[i]   = |(sel_i[i/64] & column_sum);
-    assign select_carry[i] = |(sel_i[i/64] & column_carry);
   end
   assign select_drop = |(sel_i[0] & cand_drop);
 
