@@ -1,0 +1,106 @@
+// Classes of the top-level testbench.
+package slx_tb_pkg;
+
+  import slx_pkg::*;
+  import slx_axi_pkg::*;
+
+  typedef bit [4095:0] slx_tb_big_t;
+
+  typedef enum byte {
+    ACC_AR = "A",
+    ACC_R  = "R",
+    ACC_AW = "W",
+    ACC_W  = "D",
+    ACC_B  = "B"
+  } slx_tb_access_e;
+
+  typedef struct {
+    longint unsigned cycle;
+    slx_tb_access_e kind;
+    bit [63:0] addr;
+    int unsigned beats;
+    bit [1:0] resp;
+  } slx_tb_access_t;
+
+  localparam int RESP_RESET = -1;  // access cut by reset
+
+  // REGISTER OFFSETS
+  localparam bit [11:0] REG_ID = 12'h000;
+  localparam bit [11:0] REG_CONFIG = 12'h004;
+  localparam bit [11:0] REG_CTRL = 12'h008;
+  localparam bit [11:0] REG_STATUS = 12'h00C;
+  localparam bit [11:0] REG_IRQ_STATUS = 12'h010;
+  localparam bit [11:0] REG_IRQ_MASK = 12'h014;
+  localparam bit [11:0] REG_COAL_COUNT = 12'h018;
+  localparam bit [11:0] REG_COAL_TIMEOUT = 12'h01C;
+  localparam bit [11:0] REG_KEY_TIMEOUT = 12'h020;
+  localparam bit [11:0] REG_JOBS_DONE = 12'h030;
+  localparam bit [11:0] REG_JOBS_ERROR = 12'h034;
+  localparam bit [11:0] REG_FAULTS = 12'h038;
+  localparam bit [11:0] REG_RERUNS = 12'h03C;
+  localparam bit [11:0] REG_CYCLES = 12'h040;
+  localparam bit [11:0] REG_BUSY0 = 12'h044;
+  localparam bit [11:0] REG_DBG_CTRL = 12'h800;
+  localparam bit [11:0] REG_DBG_STATUS = 12'h804;
+
+  localparam bit [11:0] REG_SQ_BASE_LO = 12'h00;
+  localparam bit [11:0] REG_SQ_BASE_HI = 12'h04;
+  localparam bit [11:0] REG_CQ_BASE_LO = 12'h08;
+  localparam bit [11:0] REG_CQ_BASE_HI = 12'h0C;
+  localparam bit [11:0] REG_RING_SIZE = 12'h10;
+  localparam bit [11:0] REG_SQ_TAIL = 12'h14;
+  localparam bit [11:0] REG_SQ_HEAD = 12'h18;
+  localparam bit [11:0] REG_CQ_HEAD = 12'h1C;
+  localparam bit [11:0] REG_CQ_TAIL = 12'h20;
+  localparam bit [11:0] REG_CTX_CTRL = 12'h24;
+  localparam bit [11:0] REG_CTX_STATUS = 12'h28;
+
+  // RESULT
+  longint unsigned slx_tb_cycle = 0;  // rising edges since time zero
+  int unsigned slx_tb_errors = 0;
+  string slx_tb_first_error = "";
+
+  function automatic void slx_tb_error(string message);
+    slx_tb_errors++;
+    if (slx_tb_errors == 1) slx_tb_first_error = message;
+    if (slx_tb_errors <= 20) $display("[%0d] ERROR %s", slx_tb_cycle, message);
+  endfunction
+
+  function automatic void slx_tb_note(string message);
+    $display("[%0d] %s", slx_tb_cycle, message);
+  endfunction
+
+  // Seeded generator of the testbench, independent of process scheduling.
+  class slx_tb_rng;
+    bit [63:0] state;
+
+    function new(int unsigned seed);
+      state = 64'h9E37_79B9_7F4A_7C15 ^ {32'h0, seed} * 64'hBF58_476D_1CE4_E5B9;
+      if (state == 0) state = 1;
+    endfunction
+
+    function bit [31:0] next32();
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      return state[63:32];
+    endfunction
+
+    function int unsigned below(int unsigned limit);
+      if (limit <= 1) return 0;
+      return next32() % limit;
+    endfunction
+
+    function bit chance(int unsigned percent);
+      return below(100) < percent;
+    endfunction
+  endclass
+
+  `include "slx_tb_mem.svh"
+  `include "slx_tb_lite.svh"
+  `include "slx_tb_job.svh"
+  `include "slx_tb_ctx.svh"
+  `include "slx_tb_env.svh"
+  `include "slx_tb_tests.svh"
+
+endpackage

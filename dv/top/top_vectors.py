@@ -1,0 +1,255 @@
+#!/usr/bin/env python3
+import argparse
+import math
+import os
+import random
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+
+import slx_model as model  # noqa: E402
+from slx_model import OP_INV, OP_XGCD, Status  # noqa: E402
+
+COLUMNS = "op ct w A B status g sign_a mag_a sign_b mag_b inv iterations power swap"
+
+
+# OPERANDS
+def buffer_bits(w):
+    return 128 * ((w + 127) // 128)
+
+
+def random_operand(rng, w):
+    bits = rng.randint(1, w) if rng.random() < 0.3 else w
+    return rng.getrandbits(bits) | 1 << (bits - 1)
+
+
+def random_pair(rng, w, even_b=False):
+    A = random_operand(rng, w)
+    B = random_operand(rng, w)
+    if even_b:
+        B = (B & ~1) or 2
+    if rng.random() < 0.15:
+        power = rng.randrange(w)
+        A = (A >> power << power) | 1 << power
+        B = (B >> power << power) | 1 << rng.randrange(power, w)
+    return A, B
+
+
+def random_width(rng, build_width):
+    if build_width == 64 or rng.random() < 0.6:
+        return build_width
+    return rng.randint(64, build_width)
+
+
+def random_jobs(rng, build_width, count, ct=None, opcode=None):
+    jobs = []
+    for _ in range(count):
+        w = random_width(rng, build_width)
+        A, B = random_pair(rng, w, even_b=rng.random() < 0.3)
+        mode = rng.randint(0, 1) if ct is None else ct
+        jobs.append((opcode or rng.choice(model.OPCODES), mode, w, A, B))
+    return jobs
+
+
+# JOB SETS, in the order the testbench consumes them
+def set_smoke(rng, W):
+    return [(OP_XGCD, 0, W, 0x1234567, 0x89ABCDF), (OP_INV, 0, W, 3, 0x10001),
+            (OP_XGCD, 1, W, 12, 18), (OP_INV, 1, W, 0x10001, (1 << W) - 59)]
+
+
+def set_directed(rng, W):
+    jobs = []
+    for w in sorted({64, W}):
+        top = 1 << (w - 1)
+        ones = (1 << w) - 1
+        odd = rng.getrandbits(w) | 1
+        for ct in (0, 1):
+            jobs += [
+                (OP_XGCD, ct, w, odd, odd),
+                (OP_XGCD, ct, w, 1, odd),
+                (OP_XGCD, ct, w, odd, 1),
+                (OP_XGCD, ct, w, ones, ones),
+                (OP_XGCD, ct, w, ones, ones - 1),
+                (OP_XGCD, ct, w, top, top),
+                (OP_XGCD, ct, w, top, 3 << (w - 3)),
+                (OP_XGCD, ct, w, 1, 1),
+                (OP_INV, ct, w, 1, odd),
+                (OP_INV, ct, w, odd, 1),
+                (OP_INV, ct, w, ones - 1, ones),
+                (OP_INV, ct, w, top + 1, top),
+            ]
+    return jobs
+
+
+def set_bad_operands(rng, W):
+    jobs = []
+    for w in sorted({64, W, 100 if W >= 128 else 64}):
+        pad = buffer_bits(w)
+        above = 1 << rng.randrange(w, pad) if pad > w else None
+        A, B = random_pair(rng, w)
+        for opcode in model.OPCODES:
+            for ct in (0, 1):
+                jobs += [
+                    (opcode, ct, w, 0, B),
+                    (opcode, ct, w, A, 0),
+                    (opcode, ct, w, 0, 0),
+                    (opcode, ct, w, A << 1 & ((1 << w) - 1) or 2, 6),
+                ]
+                if above:
+                    jobs += [
+                        (opcode, ct, w, A | above, B),
+                        (opcode, ct, w, A, B | 1 << w),
+                        (opcode, ct, w, above, 0),
+                    ]
+    return jobs
+
+
+def set_finding2(rng, W):
+    modulus = (rng.getrandbits(W) | 1 << (W - 1)) & ~1
+    jobs = []
+    for ct in (0, 1):
+        jobs += [(OP_XGCD, ct, W, 3, 4), (OP_XGCD, ct, W, 3, 8), (OP_INV, ct, W, 3, 8),
+                 (OP_INV, ct, W, 0x10001, modulus)]
+    for _ in range(12):
+        w = random_width(rng, W)
+        A, B = random_pair(rng, w, even_b=True)
+        jobs.append((rng.choice(model.OPCODES), rng.randint(0, 1), w, A | 1, B))
+    return jobs
+
+
+def set_finding4(rng, W):
+    A, B = random_pair(rng, W)
+    return [(OP_XGCD, 1, W, A, B)] + random_jobs(rng, W, 8, ct=0)
+
+
+def set_ct_compare(rng, W):
+    jobs = []
+    for w in sorted({64, W}):
+        pad = buffer_bits(w)
+        ones = (1 << w) - 1
+        A, B = random_pair(rng, w)
+        odd = rng.getrandbits(w) | 1 << (w - 1) | 1
+        common = random_operand(rng, w // 2) | 1
+        cases = [
+            (A | 1, odd),
+            (odd, odd),
+            (1, 1),
+            (ones, ones - 2),
+            (0, B),
+            (A, 0),
+            (0, 0),
+            (common * 3 % (1 << w), common * 5 % (1 << w)),
+            (A << 1 & ones or 2, B << 3 & ones or 8),
+        ]
+        if pad > w:
+            cases.append((A | 1 << (pad - 1), B))
+        for opcode in model.OPCODES:
+            jobs += [(opcode, 1, w, x, y) for x, y in cases]
+    return jobs
+
+
+def set_abort(rng, W):
+    return random_jobs(rng, W, 12, ct=1, opcode=OP_XGCD) + random_jobs(rng, W, 8)
+
+
+SETS = {
+    "smoke": set_smoke,
+    "directed": set_directed,
+    "bad_operands": set_bad_operands,
+    "finding2": set_finding2,
+    "finding4": set_finding4,
+    "ct_compare": set_ct_compare,
+    "abort": set_abort,
+    "random_jobs": lambda rng, W: random_jobs(rng, W, 48),
+}
+
+
+def default_set(rng, W):
+    return random_jobs(rng, W, 64)
+
+
+def read_jobs(path):
+    jobs = []
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split("#", 1)[0].split()
+            if fields:
+                jobs.append(tuple(int(field, 16) for field in fields[:5]))
+    return jobs
+
+
+# INDEPENDENT CHECKS
+def check(outcome, opcode, ct, w, A, B):
+    status = outcome["status"]
+    if (A >> w) or (B >> w):
+        expected = Status.ST_RANGE_ERROR
+    elif A == 0 or B == 0:
+        expected = Status.ST_ZERO_OPERAND
+    elif opcode == OP_INV and math.gcd(A, B) != 1:
+        expected = Status.ST_NOT_INVERTIBLE
+    else:
+        expected = Status.ST_DONE
+    if status != expected:
+        return f"status {status.name}, expected {expected.name}"
+    if expected in (Status.ST_RANGE_ERROR, Status.ST_ZERO_OPERAND):
+        size = model.result_bytes(w, opcode) if ct else 0
+        return None if outcome["result"] == bytes(size) else "result not zero"
+
+    g = math.gcd(A, B)
+    if outcome["g"] != g:
+        return f"g {outcome['g']:x}, expected {g:x}"
+    if outcome["b_a"] * A + outcome["b_b"] * B != g:
+        return "b_a*A + b_b*B != g"
+    if opcode == OP_INV:
+        inverse = pow(A, -1, B) if g == 1 else g
+        if outcome["inv"] != inverse:
+            return f"inverse {outcome['inv']:x}, expected {inverse:x}"
+        return None if model.from_field(outcome["result"]) == inverse else "field not inverse"
+    fields = [model.from_field(outcome["result"][i * model.field_bytes(w):
+                                                  (i + 1) * model.field_bytes(w)])
+              for i in range(3)]
+    return None if fields == [g, outcome["b_a"], outcome["b_b"]] else "fields differ"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Expected vectors of a top-level test.")
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--width", type=int, default=64, help="build width W")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", help="job file (op ct w A B, hexadecimal) instead of the set")
+    parser.add_argument("--out", required=True)
+    arguments = parser.parse_args()
+
+    rng = random.Random(f"{arguments.test}-{arguments.width}-{arguments.seed}")
+    if arguments.jobs:
+        # widths outside 64..W are descriptor errors, which the testbench predicts itself
+        jobs = [job for job in read_jobs(arguments.jobs) if 64 <= job[2] <= arguments.width]
+    else:
+        jobs = SETS.get(arguments.test, default_set)(rng, arguments.width)
+
+    lines = [f"# {arguments.test} W {arguments.width} seed {arguments.seed}", f"# {COLUMNS}"]
+    failures = 0
+    for opcode, ct, w, A, B in jobs:
+        try:
+            outcome = model.job(opcode, ct, A, B, w, arguments.width)
+        except model.BoundExceeded as error:
+            print(f"error: {opcode:x} {ct:x} {w:x} {A:x} {B:x}: {error}", file=sys.stderr)
+            failures += 1
+            continue
+        problem = check(outcome, opcode, ct, w, A, B)
+        if problem:
+            print(f"error: {opcode:x} {ct:x} {w:x} {A:x} {B:x}: {problem}", file=sys.stderr)
+            failures += 1
+        fields = (opcode, ct, w, A, B, int(outcome["status"]), outcome["g"],
+                  int(outcome["b_a"] < 0), abs(outcome["b_a"]),
+                  int(outcome["b_b"] < 0), abs(outcome["b_b"]),
+                  outcome["inv"], outcome["iterations"], outcome["power"], int(outcome["swap"]))
+        lines.append(" ".join(f"{field:x}" for field in fields))
+
+    with open(arguments.out, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
