@@ -1,0 +1,82 @@
+SHELL := /bin/bash
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+JOBS ?= $(shell nproc)
+
+BUILD := build
+RUN := scripts/run_check.sh
+export TMPDIR ?= /tmp
+
+SIMARGS := +verilator+rand+reset+2 +verilator+seed+7
+# A 2048-bit build fills four 2052-bit candidate vectors with one '0, which
+# passes the default replication limit of 8192 bits.
+VLINT := --replication-limit 16384
+
+# Shipped configurations: name and parameters. They span W from 64 to 2,048,
+# one to four cores and one to sixteen contexts.
+TOP_CONFIGS := top_w64_c1_x8:-GW=64:-GNUM_CORES=1:-GNUM_CTX=8 \
+	top_w64_c4_x1:-GW=64:-GNUM_CORES=4:-GNUM_CTX=1 \
+	top_w256_c2_x8:-GW=256:-GNUM_CORES=2:-GNUM_CTX=8 \
+	top_w512_c3_x16:-GW=512:-GNUM_CORES=3:-GNUM_CTX=16 \
+	top_w1024_c2_x8:-GW=1024:-GNUM_CORES=2:-GNUM_CTX=8 \
+	top_w2048_c1_x16:-GW=2048:-GNUM_CORES=1:-GNUM_CTX=16
+CORE_CONFIGS := core_w8:-GW=8 core_w16:-GW=16 core_w64:-GW=64 core_w1024:-GW=1024
+
+.PHONY: all ci lint test elab formal mutants nct perf faults synth pnr clean summary \
+	test-model test-unit test-core test-top results-clear
+
+all: ci
+
+ci: results-clear lint test elab summary
+
+$(BUILD):
+	@mkdir -p $(BUILD)
+
+results-clear: | $(BUILD)
+	@rm -f $(BUILD)/results.txt
+
+summary:
+	@scripts/summary.sh
+
+# LINT
+lint: | $(BUILD)
+	@for cfg in $(TOP_CONFIGS); do \
+	  name=$${cfg%%:*}; params=$$(echo $${cfg#*:} | tr ':' ' '); \
+	  echo "lint_verilator_$$name $(VERILATOR) --lint-only -Wall $(VLINT) rtl/lint.vlt -f rtl/top.f --top-module slx_top $$params"; \
+	  echo "lint_slang_$$name $(SLANG) -q -f rtl/top.f --top slx_top $$params"; \
+	done >$(BUILD)/lint.cmds
+	@for cfg in $(CORE_CONFIGS); do \
+	  name=$${cfg%%:*}; params=$$(echo $${cfg#*:} | tr ':' ' '); \
+	  echo "lint_verilator_$$name $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/common.f -f rtl/core.f --top-module slx_core $$params"; \
+	  echo "lint_slang_$$name $(SLANG) -q -f rtl/common.f -f rtl/core.f --top slx_core $$params"; \
+	done >>$(BUILD)/lint.cmds
+	@xargs -P 4 -L 1 $(RUN) <$(BUILD)/lint.cmds
+
+# ELABORATION
+elab:
+	@$(RUN) elab_top_w64_c1 scripts/elab.sh slx_top rtl/top.f W=64 NUM_CORES=1
+	@$(RUN) elab_top_w256_c2 scripts/elab.sh slx_top rtl/top.f W=256 NUM_CORES=2
+	@$(RUN) elab_core_w8 scripts/elab.sh slx_core rtl/common.f,rtl/core.f W=8
+
+# TESTS
+test: test-model test-unit test-core test-top
+
+test-model:
+	@$(RUN) model_unit bash -c 'cd dv/model && $(PYTHON) -m unittest -q test_model'
+	@$(RUN) nct_quick $(PYTHON) dv/model/nct_study.py --quick
+
+test-unit:
+	@$(RUN) unit_fifo scripts/unit.sh fifo
+	@$(RUN) unit_dma scripts/unit.sh dma dv/unit/common/tb_util_pkg.sv dv/unit/common/tb_axi_mem.sv
+	@$(RUN) unit_cpl scripts/unit.sh cpl dv/unit/common/tb_util_pkg.sv dv/unit/common/tb_axi_mem.sv
+
+test-core:
+	@true
+
+test-top:
+	@scripts/top_tests.sh 1
+
+clean:
+	rm -rf $(BUILD)
