@@ -6,3 +6,4 @@ rtl/common/slx_ram_1r1w.sv
 rtl/common/slx_ram_1rw.sv
 rtl/common/slx_sync.sv
 rtl/common/slx_rst_sync.sv
+rtl/common/slx_rr_pick.sv

@@ -249,19 +249,14 @@ module slx_cpl #(
   cpl_entry_t result_entry;
   cpl_entry_t err_entry;
 
-  always_comb begin
-    int unsigned candidate;
-    nowrite_core  = '0;
-    nowrite_found = 1'b0;
-    for (int unsigned step = 1; step <= NUM_CORES; step++) begin
-      candidate = 32'(nowrite_last_q) + step;
-      if (candidate >= NUM_CORES) candidate = candidate - NUM_CORES;
-      if (!nowrite_found && head_nowrite[candidate]) begin
-        nowrite_found = 1'b1;
-        nowrite_core  = CoreIdxBits'(candidate);
-      end
-    end
-  end
+  slx_rr_pick #(
+      .N(NUM_CORES)
+  ) u_nowrite_pick (
+      .request_i(head_nowrite),
+      .last_i   (nowrite_last_q),
+      .found_o  (nowrite_found),
+      .index_o  (nowrite_core)
+  );
 
   assign err_ready_o = clear_done_q && !done_result && (prefer_err_q || !nowrite_found);
   assign err_take = err_valid_i && err_ready_o;
@@ -367,19 +362,14 @@ module slx_cpl #(
   logic job_ready;
   slot_info_t write_info;
 
-  always_comb begin
-    int unsigned candidate;
-    write_core  = '0;
-    write_found = 1'b0;
-    for (int unsigned step = 1; step <= NUM_CORES; step++) begin
-      candidate = 32'(write_last_q) + step;
-      if (candidate >= NUM_CORES) candidate = candidate - NUM_CORES;
-      if (!write_found && head_write[candidate]) begin
-        write_found = 1'b1;
-        write_core  = CoreIdxBits'(candidate);
-      end
-    end
-  end
+  slx_rr_pick #(
+      .N(NUM_CORES)
+  ) u_write_pick (
+      .request_i(head_write),
+      .last_i   (write_last_q),
+      .found_o  (write_found),
+      .index_o  (write_core)
+  );
 
   assign write_info = head_info[write_core];
   assign wr_take = wr_req_valid_q && wr_req_ready_i;
@@ -652,9 +642,7 @@ module slx_cpl #(
       count_fault_q <= 1'b0;
       count_rerun_q <= 1'b0;
     end else begin
-      // A failed record still moves the tail past its slot, so the context
-      // can drain to idle and software can clear it out of ERROR.
-      notice_valid_q <= done_record;
+      notice_valid_q <= posted;
       record_error_valid_q <= failed;
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
         irq_error_q[c] <= failed && (32'(inflight_head.entry.ctx) == c);

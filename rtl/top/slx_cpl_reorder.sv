@@ -83,19 +83,14 @@ module slx_cpl_reorder #(
   logic read_found;
   logic read;
 
-  always_comb begin
-    int unsigned candidate;
-    read_ctx   = '0;
-    read_found = 1'b0;
-    for (int unsigned step = 1; step <= NUM_CTX; step++) begin
-      candidate = 32'(last_read_q) + step;
-      if (candidate >= NUM_CTX) candidate = candidate - NUM_CTX;
-      if (!read_found && ready_vec[candidate]) begin
-        read_found = 1'b1;
-        read_ctx   = CtxIdxBits'(candidate);
-      end
-    end
-  end
+  slx_rr_pick #(
+      .N(NUM_CTX)
+  ) u_read_pick (
+      .request_i(ready_vec),
+      .last_i   (last_read_q),
+      .found_o  (read_found),
+      .index_o  (read_ctx)
+  );
 
   assign read = read_found && read_allowed;
 

@@ -52,22 +52,18 @@ module slx_dma_rd #(
   logic queue_ready;
   logic queue_push;
 
-  always_comb begin
-    logic found;
-    int unsigned candidate;
-    grant = '0;
-    grant_idx = '0;
-    found = 1'b0;
-    for (int unsigned step = 1; step <= NUM_CLIENTS; step++) begin
-      candidate = 32'(last_grant_q) + step;
-      if (candidate >= NUM_CLIENTS) candidate = candidate - NUM_CLIENTS;
-      if (!found && rd_req_valid_i[candidate]) begin
-        found = 1'b1;
-        grant[candidate] = 1'b1;
-        grant_idx = ClientIdxBits'(candidate);
-      end
-    end
-  end
+  logic grant_found;
+
+  slx_rr_pick #(
+      .N(NUM_CLIENTS)
+  ) u_grant_pick (
+      .request_i(rd_req_valid_i),
+      .last_i   (last_grant_q),
+      .found_o  (grant_found),
+      .index_o  (grant_idx)
+  );
+
+  assign grant = grant_found ? (NUM_CLIENTS'(1) << grant_idx) : '0;
 
   assign rd_req_ready_o = grant & {NUM_CLIENTS{queue_ready && active_i}};
   assign queue_push = |(rd_req_valid_i & rd_req_ready_o);
