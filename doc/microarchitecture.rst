@@ -127,7 +127,9 @@ slx_ring
    input  logic                        record_error_valid_i,
    input  logic            [3:0]       record_error_ctx_i
 
-``disp_valid_o`` has at most one bit set. ``status_o.idle`` is high when
+A notice reports a record written without error and a record error one
+whose write failed. Each of them completes exactly one slot, so both move the
+completion tail. ``disp_valid_o`` has at most one bit set. ``status_o.idle`` is high when
 ``cq_tail == cq_reserved``. A context leaves ABORTING when it is idle, and
 then its submission head jumps to the tail.
 

@@ -171,7 +171,11 @@ module slx_ring
         cq_reserved_d[c] = (cq_reserved_q[c] + 1'b1) & cq_mask[c];
       end
       if (arrive_hot[c]) sq_head_d[c] = (sq_head_q[c] + 1'b1) & sq_mask[c];
-      if (notice_hot[c]) cq_tail_d[c] = (cq_tail_q[c] + 1'b1) & cq_mask[c];
+      // A failed record still moves the tail past its slot, so the context
+      // can drain to idle and software can clear it out of ERROR.
+      if (notice_hot[c] || record_error_hot[c]) begin
+        cq_tail_d[c] = (cq_tail_q[c] + 1'b1) & cq_mask[c];
+      end
 
       // The head jumps over every descriptor posted before the abort ended.
       if (abort_done[c]) begin

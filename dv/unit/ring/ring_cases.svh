@@ -275,9 +275,11 @@ task automatic case_bad_pointers();
   u_sink.run_min = 1;
   u_sink.run_max = 8;
 
-  // record write error from slx_cpl
+  // record write error from slx_cpl, which still completes its slot
   u_sink.record_error_ctx = 0;
   u_sink.record_error_request = 1;
+  post(0, 1, KIND_VALID);
+  wait_records(0, 3000, "record error");
   wait_cycles(3);
   expect_state(0, CTX_ERROR, "record error");
   recover(0, "record error");
@@ -497,6 +499,8 @@ task automatic case_abort();
   // abort out of ERROR
   u_sink.record_error_ctx = 0;
   u_sink.record_error_request = 1;
+  post(0, 1, KIND_VALID);
+  wait_records(0, 3000, "record error before abort");
   wait_cycles(3);
   expect_state(0, CTX_ERROR, "record error before abort");
   write_expect(ctx_reg(0, RegCtxCtrl), 32'h0103, RESP_OKAY, "abort from ERROR");

@@ -131,33 +131,40 @@ module ring_sink
 
       // records in slot order, one per cycle
       notice_valid_o <= 1'b0;
+      record_error_valid_o <= 1'b0;
       count_done_o   <= 1'b0;
       count_error_o  <= 1'b0;
       if (random_below(100) < notice_pct) begin
         for (int i = 0; i < NUM_CTX; i++) begin
           int unsigned c;
           int unsigned key;
+          slx_status_e finished_status;
           c   = (notice_rotor + i) % NUM_CTX;
           key = c * 65536 + int'(next_seq[c]);
           if (finished.exists(key)) begin
+            finished_status = finished[key].status;
             records.push_back('{ctx: 32'(c), seq: 32'(next_seq[c]),
                               sq_index: 32'(finished[key].sq_index), tag: finished[key].tag,
                               status: finished[key].status});
-            count_done_o  <= 1'b1;
-            count_error_o <= finished[key].status != ST_DONE;
             finished.delete(key);
             next_seq[c] = (next_seq[c] + 1'b1) & cq_mask[c];
-            notice_valid_o <= 1'b1;
-            notice_ctx_o   <= CtxBits'(c);
+            // a requested record error fails the next record of its context
+            if (record_error_request && c == record_error_ctx) begin
+              record_error_valid_o <= 1'b1;
+              record_error_ctx_o   <= CtxBits'(c);
+              record_error_request = 0;
+            end else begin
+              count_done_o   <= 1'b1;
+              count_error_o  <= finished_status != ST_DONE;
+              notice_valid_o <= 1'b1;
+              notice_ctx_o   <= CtxBits'(c);
+            end
             notice_rotor = c + 1;
             break;
           end
         end
       end
 
-      record_error_valid_o <= record_error_request;
-      record_error_ctx_o   <= CtxBits'(record_error_ctx);
-      record_error_request = 0;
 
       for (int k = 0; k < NUM_CORES; k++) begin
         disp_ready_o[k] <= !busy[k] && !hold_cores && random_below(100) < ready_pct;
