@@ -1,0 +1,70 @@
+#!/usr/bin/env bash
+# Builds the core testbench at each width and runs the model's vector sets,
+# recording each run as core_SET_MODE.
+# Usage: core_tests.sh [WIDTH ...]
+set -uo pipefail
+widths=${*:-8 16 64 256 1024}
+jobs=$(nproc)
+export vec=build/coretb/vec
+mkdir -p "$vec"
+scripts/run_check.sh core_vectors python3 dv/model/gen_vectors.py "$vec" --seed 1 --count 200
+
+build() {
+  verilator --binary --timing --assert -x-assign unique -x-initial unique -Wall -Wno-UNUSED \
+    -O2 -CFLAGS -O1 -f rtl/common.f -f rtl/core.f dv/core/tb_slx_core.sv \
+    --top-module tb_slx_core -GW="$1" -GNUM_CTX=8 -Mdir "build/coretb/w$1" -o tb -j 2
+}
+export -f build
+printf '%s\n' $widths | xargs -P 4 -I{} scripts/run_check.sh core_build_w{} bash -c 'build {}'
+
+# one run: width, set, label, plusargs
+run() {
+  local w=$1 set=$2 label=$3
+  shift 3
+  local log=build/coretb/${set}_$label.log
+  "build/coretb/w$w/tb" +verilator+rand+reset+2 +VEC="$vec/$set.txt" +SEED=1 "$@" >"$log" 2>&1 &&
+    grep -Eq '^[0-9]+ passed, 0 failed' "$log"
+}
+export -f run
+
+{
+  for w in $widths; do
+    case $w in
+      8)
+        for shard in 0 1 2 3 4 5 6 7; do
+          echo "8 exhaustive_W8 plain_s$shard +SHARDS=8 +SHARD=$shard"
+          echo "8 exhaustive_W8 ct_s$shard +CT=1 +SHARDS=8 +SHARD=$shard"
+        done
+        echo "8 exhaustive_W8 abort +ABORT=1 +MAX=20000"
+        sets="corners_W8"
+        ;;
+      1024)
+        echo "1024 corners_W1024 plain +MINW=257"
+        echo "1024 random_W1024 ct +CT=1 +MAX=20"
+        sets=""
+        ;;
+      *) sets="random_W$w corners_W$w" ;;
+    esac
+    for set in $sets; do
+      echo "$w $set plain"
+      echo "$w $set ct +CT=1"
+      echo "$w $set abort +ABORT=1"
+      echo "$w $set resets +RESETS=4 +MAX=2000"
+    done
+  done
+} >build/coretb/runs.txt
+xargs -P "$jobs" -L 1 bash -c 'scripts/run_check.sh core_${1}_$2 bash -c "run $0 $1 $2 ${*:3}"' \
+  <build/coretb/runs.txt
+
+# The constant-time count must agree across the shards of one set: one
+# count per opcode.
+pairs=$(cat build/coretb/exhaustive_W8_ct_s*.log 2>/dev/null |
+  sed -n 's/^ct \([A-Z]*\) w=\([0-9]*\): [0-9]* jobs, \([0-9]*\) cycles.*/\1 \2 \3/p' | sort -u)
+ops=$(echo "$pairs" | awk 'NF {print $1}' | sort -u | wc -l)
+rows=$(echo "$pairs" | awk 'NF' | wc -l)
+if [ "$ops" -eq 2 ] && [ "$rows" -eq 2 ]; then
+  echo "PASS core_ct_shards_agree" >>build/results.txt
+else
+  echo "FAIL core_ct_shards_agree" >>build/results.txt
+fi
+exit 0
