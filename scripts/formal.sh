@@ -1,0 +1,31 @@
+#!/usr/bin/env bash
+# Runs every SymbiYosys task in formal/ and fails unless each one ends in PASS.
+# Usage: formal.sh [NAME ...]
+set -u
+out=build/formal
+mkdir -p "$out"
+names=("$@")
+if [ ${#names[@]} -eq 0 ]; then
+  for file in formal/*.sby; do names+=("$(basename "$file" .sby)"); done
+fi
+if [ ${#names[@]} -eq 0 ]; then
+  echo "no proof in formal/"
+  exit 1
+fi
+passed=0
+failed=0
+for name in "${names[@]}"; do
+  start=$(date +%s)
+  (cd formal && sby -f --prefix "../$out/$name" "$name.sby") >"$out/$name.log" 2>&1
+  # every task of the file must end in PASS
+  status=$(awk '/ DONE \(/ {sub(/.*DONE \(/, ""); sub(/[,)].*/, ""); print}' "$out/$name.log" | sort -u | paste -sd/)
+  printf '%-28s %-8s %4d s\n' "$name" "${status:-ERROR}" "$(($(date +%s) - start))"
+  if [ "$status" = PASS ]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+    grep -E 'failed assertion|ERROR|error:' "$out/$name.log" | head -n 5
+  fi
+done
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
