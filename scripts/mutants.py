@@ -208,7 +208,7 @@ def draw(args):
         unit = unit_of(Path(file))
         rows.append(
             {
-                "id": f"m{len(rows) + 1:02d}",
+                "id": f"m{max([int(r['id'][1:]) for r in rows] + [0]) + 1:02d}",
                 "unit": unit,
                 "file": file,
                 "line": line,
