@@ -24,7 +24,7 @@ TOP_CONFIGS := top_w64_c1_x8:-GW=64:-GNUM_CORES=1:-GNUM_CTX=8 \
 	top_w2048_c1_x16:-GW=2048:-GNUM_CORES=1:-GNUM_CTX=16
 CORE_CONFIGS := core_w8:-GW=8 core_w16:-GW=16 core_w64:-GW=64 core_w1024:-GW=1024
 
-.PHONY: all ci lint test elab formal mutants nct perf faults synth pnr clean summary \
+.PHONY: all ci lint test elab formal mutants nct perf faults synth clean summary \
 	test-model test-unit test-core test-top results-clear
 
 all: ci
@@ -69,14 +69,37 @@ test-model:
 
 test-unit:
 	@$(RUN) unit_fifo scripts/unit.sh fifo
+	@$(RUN) unit_ring scripts/unit.sh ring
+	@$(RUN) unit_stage scripts/unit.sh stage
+	@$(RUN) unit_red_loop scripts/unit.sh red_loop formal/slx_fv_red_props.sv formal/slx_fv_ctl_props.sv formal/slx_fv_red_bind.sv
 	@$(RUN) unit_dma scripts/unit.sh dma dv/unit/common/tb_util_pkg.sv dv/unit/common/tb_axi_mem.sv
 	@$(RUN) unit_cpl scripts/unit.sh cpl dv/unit/common/tb_util_pkg.sv dv/unit/common/tb_axi_mem.sv
 
 test-core:
-	@true
+	@scripts/core_tests.sh
 
 test-top:
 	@scripts/top_tests.sh 1
+
+# PROOFS AND MUTANTS
+FORMAL_PROOFS := shift zero bezout termination ct
+
+formal: results-clear
+	@for proof in $(FORMAL_PROOFS); do $(RUN) formal_$$proof scripts/formal.sh $$proof; done
+	@scripts/summary.sh
+
+mutants:
+	@$(RUN) mutants $(PYTHON) scripts/mutants.py run --jobs $(JOBS)
+
+# TARGET CAMPAIGNS, outside the per-landing CI
+perf:
+	@scripts/perf.sh
+
+faults:
+	@scripts/faults.sh 64 && scripts/faults.sh 1024
+
+nct:
+	@$(PYTHON) dv/model/nct_study.py
 
 clean:
 	rm -rf $(BUILD)

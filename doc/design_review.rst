@@ -23,9 +23,9 @@ list carries it.
      - high
      - Bezout pairs are W + 4 bits, and the 5*b0 and 5*a0 bounds are stated
        in the algorithm note.
-     - Model bound checks (``make test``, model unit tests), core vectors
-       ``corners`` and ``w8_all`` (``make test``), invariant proof
-       (``make formal``).
+     - Model bound checks (``model_unit``), core runs
+       ``core_exhaustive_W8_*`` and ``core_corners_W8_*`` with XGCD(2, 255)
+       (``make test``), invariant proof (``make formal``).
    * - 2
      - XGCD(3, 4) swaps the operands in staging, and without the swap-back
        b_a and b_b come out exchanged. INV(3 mod 8) returns 7.
@@ -34,7 +34,8 @@ list carries it.
        order, POST 3 normalizes the coefficient of the value being inverted,
        and the checker pairs the core's operands with the core's
        coefficients.
-     - Core vectors ``corners`` and top test ``swap_cases``.
+     - Core runs ``core_corners_W*`` and top test ``finding2`` at W = 64
+       and 256 (``make test``).
    * - 3
      - A secret INV of k = 0 or with gcd(k, n) = 3 wrote ZERO_OPERAND or
        NOT_INVERTIBLE and a data-dependent iteration count to memory.
@@ -49,7 +50,8 @@ list carries it.
      - medium
      - A per-context credit of J jobs, reserved before fetch, and reorder
        storage of J records per context. Invalid descriptors take a credit.
-     - Top test ``credit_isolation`` and ring unit test.
+     - Top test ``finding4`` at W = 256 and the ``credits`` case of
+       ``unit_ring`` (``make test``).
    * - 5
      - A constant-time job with a zero operand ran on substitute operands
        while the checker used the received ones, so it reran and ended as
@@ -57,7 +59,8 @@ list carries it.
      - high
      - The checker uses the operands the core used, and an operand-value
        status never causes a rerun.
-     - Core test ``ct_cycles`` and top test ``ct_sequence``.
+     - Core runs ``core_*_ct`` (``+CT=1``, operand errors included) and top
+       test ``ct_compare`` at W = 64 and 256 (``make test``).
    * - 6
      - After a reset in mid secret job the old secret stayed in the core and
        the RAMs, and a cut key stream put later secret jobs out of step.
@@ -65,7 +68,8 @@ list carries it.
      - A clearing sweep after reset before any dispatch or debug access. The
        AXI and key-port partners must be reset with the engine.
      - Top test ``reset_traffic`` (reset in mid traffic, access in the first
-       cycles after reset). The secret part is planned.
+       cycles after reset) and core runs ``core_*_resets``. The secret part
+       is planned.
    * - 7
      - A halted core was given a secret job, after which debug access was
        refused and both contexts stopped.
@@ -79,7 +83,8 @@ list carries it.
      - medium
      - ``make perf`` and ``make faults`` run them on a core harness, sharded
        by seed. ``make test`` keeps to W = 64 and 256 and small samples.
-     - Planned (``make perf``, ``make faults``).
+     - ``make perf`` (core harness and sustained top-level load).
+       ``make faults`` is planned.
    * - 9
      - An upset of the zero flag or the constant-time counter ends the run
        early with a result that still passes the identity.
@@ -119,7 +124,8 @@ list carries it.
      - A finished abort moves the submission head to the tail. Skipped
        descriptors get no record, and doorbells are refused while the
        abort runs.
-     - Top test ``abort_staged`` and ring unit test.
+     - Top test ``abort`` (skipped descriptors never read) and the abort
+       cases of ``unit_ring`` (``make test``).
    * - 14
      - Two secret jobs on one handle finish on two cores, or one of them is
        aborted, and the key manager cannot tell which result is which.

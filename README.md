@@ -70,4 +70,24 @@ with read_slang, Python 3.11 and GNU make.
 
 ## Measured results
 
-Figures are filled in from the make target named beside each one.
+Each figure names the make target that measured it. The core harness runs
+the RTL at W = 1,024 with operands streamed at the stage's largest latency
+and no result backpressure.
+
+| Figure | Target | Measured | Target run |
+|---|---|---|---|
+| Fast-mode mean iterations, 1,000 seeded pairs with odd b0, W = 1,024 | at most 1.3*W | 1.102*W (max 1.141*W) | `make perf` |
+| Pre- plus post-processing cycles per job, W = 1,024 fast, XGCD and INV | at most 160 | 131 worst, 121 mean | `make perf` |
+| Constant-time cycle count, all 65,536 pairs at W = 8, XGCD and INV | identical | 78 and 82 cycles, one value each | `make perf` |
+| Constant-time cycle count, seeded sets at w = 256 and 1,024 | identical | one value per opcode and width | `make perf` |
+| Constant-time update cycles N_ct(w) | at most 1.75*w | floor(1.75*w): 14, 448, 1,792 at w = 8, 256, 1,024 | `make perf`, `make nct` |
+| Core busy, 8 contexts x 16 jobs, 150 to 300 cycles latency, stalls on every AXI channel, W = 1,024, two cores | at least 90% | 99.6% and 99.6% in steady state | `make perf` |
+| Model fast-mode mean at w = 1,024 (model figure) | at most 1.3*w | 1.102*w | `make nct` |
+
+The constant-time bound study (`make nct`) runs every pair exhaustively up to
+w = 8 in its quick form and to w = 12 in full, and an annealing search at 16
+to 1,024 bits. The exhaustive worst case meets floor(1.75*w) exactly at
+w = 3, 4, 5, 6, 7, 9, 10 and 11, so the bound has no margin at small widths.
+The search rows at 16 bits and above are lower bounds of the worst case, not
+proofs, and the margins they show there (for example 610 iterations at
+w = 1,024) are not evidence that the bound holds.
