@@ -29,7 +29,7 @@ CORE_CONFIGS := core_w8:-GW=8 core_w16:-GW=16 core_w64:-GW=64 core_w1024:-GW=102
 
 all: ci
 
-ci: results-clear lint test elab summary
+ci: results-clear lint test elab mutants summary
 
 $(BUILD):
 	@mkdir -p $(BUILD)

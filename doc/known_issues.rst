@@ -1,9 +1,9 @@
 Known issues
 ============
 
-This is the one list of features not yet built, targets not yet met or not
-yet measured, and tests that fail. A failing test is named here as
-``check:NAME``, and the test summary reports it without failing the run.
+This is the one list of features not yet built, targets not met or not yet
+measured, weaknesses found and tests that fail. A failing check is named here
+as ``check:NAME``, and the test summary reports it without failing the run.
 
 Features not built
 ------------------
@@ -11,16 +11,81 @@ Features not built
 - The key unit (``slx_key``) is not built. The key port is present and idle,
   and ``slx_ring`` completes every secret descriptor with KEY_ERROR. The key
   port rules of the interface specification (request IDs, timeout, one result
-  packet per request) and design review rows 3, 11, 12 and 14 are untested.
-- Debug halt, step and state readout are not built. The debug window
-  registers exist and answer SLVERR unless debug is permitted. Design review
-  row 7 is untested.
+  packet per request), zeroization after a secret job and design review rows
+  3, 6 (secret part), 11, 12 and 14 are untested.
+- Debug halt, step and state readout are not built. The debug window answers
+  SLVERR unless debug is permitted and otherwise reads zero. The permission
+  does not yet include the "no secret job on the selected core" term. Design
+  review row 7 is untested.
+- ``make coverage`` does not exist, so line, branch and cover-point figures
+  are not measured.
 
-Targets not measured
---------------------
+Targets missed
+--------------
 
-- ``make perf`` (fast-mode mean, pre- and post-processing cycles and
-  sustained-load core occupancy at W = 1,024 with two cores) and
-  ``make faults`` (single-bit upset campaign) do not exist yet.
-- ``make pnr`` and ``make synth`` have not been run.
-- ``make coverage`` does not exist yet.
+- Single-bit upsets (``make faults``, 1,000 uniform points plus 225 named
+  points, seed 1): 97.78% of the result-changing upsets are reported at
+  W = 1,024 (617 of 631) and 76.19% at W = 64 (176 of 231), against 99%. The
+  misses and their causes:
+
+  - The job token held in ``slx_seq`` has no protection, so a flipped tag,
+    sequence number or result address leaves the core with DONE. Most misses
+    at W = 64 are of this kind.
+  - Upsets of the constant-time iteration target or the iteration counter can
+    keep a constant-time run going, because it ends on equality and has no
+    watchdog.
+  - The second copies of the zero flag, iteration count and loop counter are
+    loaded from the first copy's next value, so an upset of the first copy
+    passes the comparison at POST. The record then carries a wrong iteration
+    count.
+  - A rerun after a checker mismatch is not flagged in the record, and the
+    result payload can change while ``res_done_valid_o`` is high.
+  - Result words that pass the CPA output register and the word buffer after
+    the checker's fold point are not checked.
+  - Upsets of delta give a different but valid Bezout pair or only a
+    different iteration count and are not reported, as the architecture
+    expected.
+
+Proofs not closed
+-----------------
+
+``make formal`` runs five proof files. It is not part of ``make ci`` because
+the Bezout, termination and constant-time proofs take from ten minutes to
+over an hour each.
+
+- The Bezout invariants are proved one update at a time at W = 8: every
+  update rule of ``slx_red`` keeps both identities from any state within the
+  stated bounds, and the start state holds them. The whole-run task that
+  proves the control always picks an exact update (``bezout`` run8, abc pdr)
+  was stopped undecided after 30 minutes, and the exact division of m and n is
+  argued from the identity, not proved. W = 16 was not run.
+- The termination proof (zero within N_ct(8) = 14 updates, depth 20) passed on
+  ``slx_red`` before its late-select rewrite and has not been rerun since.
+- The constant-time miter (two cores, different operands, equal cycle count,
+  depth 100) was not proved. Its first runs failed on a harness assumption,
+  and the corrected harness has not been run.
+- The ring and completion proofs with two contexts (exactly-once in-order
+  completion, abort within a bound) are not written.
+
+Timing and layout
+-----------------
+
+- ``make synth`` and ``make pnr`` have not been run to completion. A first
+  unbuffered look at ``slx_core`` with W = 64 showed the control path about
+  340 ps short of 1,739 ps before buffering, which is not a sign-off figure.
+
+Weaknesses and open points
+--------------------------
+
+- The constant-time bound N_ct(w) = floor(1.75*w) is met exactly by the worst
+  case at several small widths (w = 3, 4, 5, 6, 7, 9, 10, 11), so it has no
+  margin there. Above w = 12 the worst case comes from a search, which gives
+  only a lower bound.
+- INV constant-time jobs at W = 1,024 spend up to 151 cycles outside the
+  reduction, close to the 160-cycle budget.
+- Mutant m10 (default index of the DMA read arbiter) survived ``unit_dma``
+  before that arbiter moved into the shared round-robin picker. Its line is
+  gone and the row left the table. The default index is read only when no
+  request is found, so the fault is believed equivalent, but no proof was run.
+- ``duplicates`` still lists same-shape runs in port lists, instance
+  connections and testbench signal declarations. They were left as they are.

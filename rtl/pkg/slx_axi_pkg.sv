@@ -60,12 +60,12 @@ package slx_axi_pkg;
   } axi_req_t;
 
   typedef struct packed {
-    logic aw_ready;
-    logic w_ready;
-    logic b_valid;
+    logic   aw_ready;
+    logic   w_ready;
+    logic   b_valid;
     axi_b_t b;
-    logic ar_ready;
-    logic r_valid;
+    logic   ar_ready;
+    logic   r_valid;
     axi_r_t r;
   } axi_rsp_t;
 
