@@ -24,27 +24,19 @@ Targets missed
 --------------
 
 - Single-bit upsets (``make faults``, 1,000 uniform points plus 225 named
-  points, seed 1): 97.78% of the result-changing upsets are reported at
-  W = 1,024 (617 of 631) and 76.19% at W = 64 (176 of 231), against 99%. The
-  misses and their causes:
+  points, seed 1): at W = 64, 98.66% of the result-changing uniform upsets
+  are reported (295 of 299), against 99%. At W = 1,024 the figure is 99.84%
+  (625 of 626) and meets the target. The remaining misses:
 
-  - The job token held in ``slx_seq`` has no protection, so a flipped tag,
-    sequence number or result address leaves the core with DONE. Most misses
-    at W = 64 are of this kind.
-  - Upsets of the constant-time iteration target or the iteration counter can
-    keep a constant-time run going, because it ends on equality and has no
-    watchdog.
-  - The second copies of the zero flag, iteration count and loop counter are
-    loaded from the first copy's next value, so an upset of the first copy
-    passes the comparison at POST. The record then carries a wrong iteration
-    count.
-  - A rerun after a checker mismatch is not flagged in the record, and the
-    result payload can change while ``res_done_valid_o`` is high.
-  - Result words that pass the CPA output register and the word buffer after
-    the checker's fold point are not checked.
-  - Upsets of delta give a different but valid Bezout pair or only a
-    different iteration count and are not reported, as the architecture
-    expected.
+  - Result words that pass the CPA output register, a lane register or the
+    word buffer after the checker's fold point are not checked, so an upset
+    there leaves the core with DONE and a wrong field.
+  - Upsets of delta, and of the control operation register, give a different
+    but valid Bezout pair or only a different iteration count and are not
+    reported, as the architecture expected.
+  - The job parity turns every upset of the held job token into FAULT, also
+    in fields that are no longer read, so some jobs that would have completed
+    correctly end as FAULT.
 
 Proofs not closed
 -----------------

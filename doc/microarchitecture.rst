@@ -310,3 +310,11 @@ HANDOFF, with RERUN once after a checker mismatch or watchdog expiry.
   the result slot and ``slx_chk`` folds them.
 - CHECK compares the residue identity. HANDOFF posts the result and
   releases the stage slot.
+
+The zero flag, the loop count and the iteration count are each kept in two
+copies that compute their next values from their own state and are compared
+at POST. A constant-time run ends when its count reaches the bound or passes
+it, and POST fails a run whose count is not the bound plus the zero lag. The
+watchdog covers both modes. A parity bit over the job token is taken when the
+job is taken, and a parity error or a mismatch between the held token and the
+result token ends the job as FAULT with no write.

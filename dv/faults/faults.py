@@ -27,8 +27,8 @@ SANITY = (
     ("red.a0_q", 0, "load", 6, {"masked", "reported"}),
     # parity of a early in the reduction must be caught
     ("red.ab_sum_q", 0, "iter", 4, {"reported"}),
-    # the result token is not covered by the check, so this must show as a miss
-    ("seq.result_q.job", 210, "slot", 2, {"silent"}),
+    # the job parity covers the result token
+    ("seq.result_q.job", 210, "slot", 2, {"reported"}),
 )
 
 MISS_CLASSES = ("silent", "misreported", "hang")

@@ -33,6 +33,7 @@
 `SLX_FAULT_REG("seq.sweep_full_q", u_core.u_seq.sweep_full_q)
 `SLX_FAULT_REG("seq.ct_count_q", u_core.u_seq.ct_count_q)
 `SLX_FAULT_REG("seq.ct_last_q", u_core.u_seq.ct_last_q)
+`SLX_FAULT_REG("seq.job_parity_q", u_core.u_seq.job_parity_q)
 
 // CONTROL
 `SLX_FAULT_REG("ctl.kb0_q", u_core.u_ctl.kb0_q)

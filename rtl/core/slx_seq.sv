@@ -133,6 +133,8 @@ module slx_seq
   logic [5:0] word_shift;
   logic [CountBits-1:0] ct_count_q;
   logic ct_last_q;  // the next ITER cycle is the last of a constant-time run
+  logic job_parity_q;  // even parity of job_q, taken with the job
+  logic job_error, token_error, count_error;
   logic aborting;
 
   assign is_inv = job_q.job.opcode == OP_INV;
@@ -145,9 +147,10 @@ module slx_seq
   // run facts
   logic stream_q, stream_d;  // stage words still to come
   logic rerun_q, rerun_d;
-  logic [CountBits-1:0] count1_q, count2_q, count_d;  // two copies, compared
-  logic zero1_q, zero2_q, zero_d;
-  logic [CountBits-1:0] iter1_q, iter2_q, iter_d;
+  logic [CountBits-1:0] count1_q, count1_d, count2_q, count2_d;  // two copies, compared
+  logic zero1_q, zero1_d, zero2_q, zero2_d;
+  logic [CountBits-1:0] iter1_q, iter1_d, iter2_q, iter2_d;
+  logic [CountBits-1:0] ct_total;  // count at the post check of a constant-time run
   logic sign_r_q, sign_r_d, invertible_q, invertible_d, sign_c_q, sign_c_d;
   logic [1:0] source_q, source_d;
   logic [2:0] k_q, k_d;
@@ -158,8 +161,18 @@ module slx_seq
   logic zero_now;
 
   assign zero_now = zero_a_i || zero_b_i;
+  assign ct_total = CountBits'(slx_ct_iterations(32'(job_q.job.width))) + CountBits'(2);
   assign unit_modulus = substitute_q ||
       (swap ? job_q.bitlen_a == WidthBits'(1) : job_q.bitlen_b == WidthBits'(1));
+
+  // JOB PARITY
+  // A single upset of the held job or of the token copied into the result
+  // turns the result into a fault without a write. The result copy is
+  // checked against the job copy, which the parity bit covers.
+  assign job_error = ^{job_q, job_parity_q};
+  assign token_error = ^{result_q.job, job_q.job};
+  assign count_error = (state_q == SQ_PASS || state_q == SQ_FINISH) &&
+      result_q.iterations != (substitute_q ? '0 : iter2_q);
 
   // NEXT STATE
   always_comb begin
@@ -170,9 +183,6 @@ module slx_seq
     substitute_d = substitute_q;
     stream_d = stream_q;
     rerun_d = rerun_q;
-    count_d = count1_q;
-    zero_d = zero1_q;
-    iter_d = iter1_q;
     sign_r_d = sign_r_q;
     invertible_d = invertible_q;
     sign_c_d = sign_c_q;
@@ -189,15 +199,6 @@ module slx_seq
       check_ok_d   = chk_check_ok_i;
     end
 
-    // iteration count and zero flag, from the first update to the post check
-    if (state_q == SQ_ITER || state_q == SQ_POST_HOLD || state_q == SQ_POST_CHECK) begin
-      count_d = count1_q + 1'b1;
-      if (zero_now && !zero1_q) begin
-        zero_d = 1'b1;
-        iter_d = count1_q - CountBits'(ZeroLag);
-      end
-    end
-
     unique case (state_q)
       SQ_SWEEP: begin
         if (cpa_full_i) sweep_full_d = 1'b1;
@@ -208,6 +209,8 @@ module slx_seq
         if (job_valid_i) state_d = SQ_DISPATCH;
       end
 
+      // A job that runs holds ST_FAULT until SQ_FINISH sets its status, so
+      // an upset of the state that skips to SQ_RESULT reports a fault.
       SQ_DISPATCH: begin
         result_d = '0;
         result_d.job = job_q.job;
@@ -219,9 +222,11 @@ module slx_seq
           result_d.status = ST_ABORTED;
           state_d = SQ_RESULT;
         end else if (job_q.op_status == ST_DONE) begin
+          result_d.status = ST_FAULT;
           state_d = SQ_LOAD;
         end else if ((job_q.op_status == ST_ZERO_OPERAND ||
                       job_q.op_status == ST_RANGE_ERROR) && job_q.job.ct) begin
+          result_d.status = ST_FAULT;
           substitute_d = 1'b1;
           state_d = SQ_LOAD;
         end else begin
@@ -243,17 +248,14 @@ module slx_seq
 
       SQ_INIT_PREP: state_d = aborting ? SQ_ABORT : SQ_INIT;
 
-      SQ_INIT: begin
-        count_d = CountBits'(1);
-        zero_d  = 1'b0;
-        iter_d  = '0;
-        state_d = aborting ? SQ_ABORT : SQ_ITER;
-      end
+      SQ_INIT: state_d = aborting ? SQ_ABORT : SQ_ITER;
 
+      // The watchdog also covers constant-time runs, because an upset of a
+      // counter can move the end of the run past the bound.
       SQ_ITER: begin
-        if (ct) begin
-          if (ct_last_q) state_d = SQ_POST_HOLD;
-        end else if (zero_now) begin
+        if (ct && ct_last_q) begin
+          state_d = SQ_POST_HOLD;
+        end else if (!ct && zero_now) begin
           state_d = SQ_POST_HOLD;
         end else if (count1_q > CountBits'(Watchdog)) begin
           state_d = SQ_FAIL;
@@ -269,8 +271,8 @@ module slx_seq
       SQ_POST_CHECK: begin
         if (aborting) begin
           state_d = SQ_ABORT;
-        end else if (!zero_now || !zero_d || zero1_q != zero2_q || count1_q != count2_q ||
-                     iter1_q != iter2_q) begin
+        end else if (!zero_now || !zero1_d || zero1_q != zero2_q || count1_q != count2_q ||
+                     iter1_q != iter2_q || (ct && count1_q != ct_total)) begin
           state_d = SQ_FAIL;
         end else begin
           state_d = SQ_SLOT;
@@ -358,6 +360,7 @@ module slx_seq
           pc_d = '0;
           if (!rerun_q) begin
             rerun_d = 1'b1;
+            result_d.rerun = 1'b1;
             state_d = SQ_LOAD;
           end else begin
             result_d.status = ST_FAULT;
@@ -374,12 +377,62 @@ module slx_seq
       end
 
       SQ_RESULT: begin
-        result_d.rerun = rerun_q;
         if (res_done_ready_i) state_d = SQ_IDLE;
       end
 
       default: state_d = SQ_SWEEP;
     endcase
+
+    // The result is held while res_done_valid_o is high, so the checks act
+    // in every state before SQ_RESULT. The result count is compared with
+    // the second copy.
+    if ((state_q == SQ_DISPATCH && job_error) || count_error ||
+        (state_q != SQ_SWEEP && state_q != SQ_IDLE && state_q != SQ_DISPATCH &&
+         state_q != SQ_RESULT && (job_error || token_error))) begin
+      result_d.status = ST_FAULT;
+      result_d.write_data = 1'b0;
+    end
+  end
+
+  // COMPARED COPIES
+  // Each copy steps from its own state, so an upset of one copy stays there
+  // and the post check sees the difference.
+  logic counting;
+
+  assign counting = state_q == SQ_ITER || state_q == SQ_POST_HOLD || state_q == SQ_POST_CHECK;
+
+  always_comb begin
+    count1_d = count1_q;
+    zero1_d  = zero1_q;
+    iter1_d  = iter1_q;
+    if (state_q == SQ_INIT) begin
+      count1_d = CountBits'(1);
+      zero1_d  = 1'b0;
+      iter1_d  = '0;
+    end else if (counting) begin
+      count1_d = count1_q + 1'b1;
+      if (zero_now && !zero1_q) begin
+        zero1_d = 1'b1;
+        iter1_d = count1_q - CountBits'(ZeroLag);
+      end
+    end
+  end
+
+  always_comb begin
+    count2_d = count2_q;
+    zero2_d  = zero2_q;
+    iter2_d  = iter2_q;
+    if (state_q == SQ_INIT) begin
+      count2_d = CountBits'(1);
+      zero2_d  = 1'b0;
+      iter2_d  = '0;
+    end else if (counting) begin
+      count2_d = count2_q + 1'b1;
+      if (zero_now && !zero2_q) begin
+        zero2_d = 1'b1;
+        iter2_d = count2_q - CountBits'(ZeroLag);
+      end
+    end
   end
 
   // REGISTERS
@@ -410,8 +463,9 @@ module slx_seq
       sweep_full_q <= 1'b0;
       ct_count_q <= '0;
       ct_last_q <= 1'b0;
+      job_parity_q <= 1'b0;
     end else begin
-      ct_last_q <= count_d == ct_count_q;
+      ct_last_q <= count1_d >= ct_count_q;
       state_q <= state_d;
       pass_q <= pass_d;
       pc_q <= pc_d;
@@ -419,12 +473,12 @@ module slx_seq
       substitute_q <= substitute_d;
       stream_q <= stream_d;
       rerun_q <= rerun_d;
-      count1_q <= count_d;
-      count2_q <= count_d;
-      zero1_q <= zero_d;
-      zero2_q <= zero_d;
-      iter1_q <= iter_d;
-      iter2_q <= iter_d;
+      count1_q <= count1_d;
+      count2_q <= count2_d;
+      zero1_q <= zero1_d;
+      zero2_q <= zero2_d;
+      iter1_q <= iter1_d;
+      iter2_q <= iter2_d;
       sign_r_q <= sign_r_d;
       invertible_q <= invertible_d;
       sign_c_q <= sign_c_d;
@@ -436,6 +490,7 @@ module slx_seq
       sweep_full_q <= sweep_full_d;
       if (state_q == SQ_IDLE && job_valid_i) begin
         job_q <= job_i;
+        job_parity_q <= ^job_i;
         ct_count_q <= CountBits'(slx_ct_iterations(32'(job_i.job.width)));
       end
     end

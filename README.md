@@ -41,9 +41,8 @@ the canonical inverse, followed by an in-order completion record.
   record, and records are posted in submission order per context.
 - Post-reset clearing sweep of the datapath and RAMs before any dispatch.
 
-The key unit, the debug window and the upset and performance campaigns are
-not built yet. `doc/known_issues.rst` lists everything that is missing or
-failing.
+The key unit and the debug window are not built yet, and the upset target is
+missed at W = 64. `doc/known_issues.rst` lists everything that is missing or failing.
 
 ## Layout
 
@@ -66,7 +65,15 @@ with read_slang, Python 3.11 and GNU make.
 | `make lint` | Verilator -Wall and slang on each shipped configuration |
 | `make test` | Model tests, unit testbenches, core vectors, top-level tests |
 | `make elab` | Yosys elaboration, fails on a latch, loop, undriven or multiply driven net |
+| `make mutants` | The mutant table run against its tests, part of `make ci` |
+| `make formal` | SymbiYosys proofs at W = 8 to 16 (not part of `make ci`, see the known issues) |
+| `make perf` | Target figures on the core harness and the sustained top-level load |
+| `make faults` | Single-bit upset campaign at W = 64 and 1,024 |
 | `make nct` | Constant-time bound study (exhaustive and adversarial) |
+
+The OpenROAD flow configuration in `syn/` builds `slx_top` at W = 128 with
+one core on ASAP7 at 575 MHz (`syn/config.mk`, `syn/constraint.sdc`). Neither
+the layout nor the full-size synthesis has been run to completion yet.
 
 ## Measured results
 
@@ -83,6 +90,8 @@ and no result backpressure.
 | Constant-time update cycles N_ct(w) | at most 1.75*w | floor(1.75*w): 14, 448, 1,792 at w = 8, 256, 1,024 | `make perf`, `make nct` |
 | Core busy, 8 contexts x 16 jobs, 150 to 300 cycles latency, stalls on every AXI channel, W = 1,024, two cores | at least 90% | 99.6% and 99.6% in steady state | `make perf` |
 | Model fast-mode mean at w = 1,024 (model figure) | at most 1.3*w | 1.102*w | `make nct` |
+| Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 99.84% (625 of 626) | `make faults` |
+| Same at W = 64 | at least 99% | 98.66% (295 of 299), missed | `make faults` |
 
 The constant-time bound study (`make nct`) runs every pair exhaustively up to
 w = 8 in its quick form and to w = 12 in full, and an annealing search at 16
