@@ -98,6 +98,11 @@ perf:
 faults:
 	@scripts/faults.sh 64 && scripts/faults.sh 1024
 
+synth: results-clear
+	@$(RUN) synth_core_w1024 env SYNTH_HIER=1 syn/synth.sh slx_core rtl/common.f rtl/core.f W=1024
+	@$(RUN) synth_top_w128_c1 syn/synth.sh slx_top rtl/top.f W=128 NUM_CORES=1
+	@scripts/summary.sh
+
 nct:
 	@$(PYTHON) dv/model/nct_study.py
 

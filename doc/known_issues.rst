@@ -62,9 +62,31 @@ over an hour each.
 Timing and layout
 -----------------
 
-- ``make synth`` and ``make pnr`` have not been run to completion. A first
-  unbuffered look at ``slx_core`` with W = 64 showed the control path about
-  340 ps short of 1,739 ps before buffering, which is not a sign-off figure.
+``make synth`` synthesizes with Yosys and times with OpenSTA at the ASAP7
+slow corner against 1,739 ps, before placement (ideal clock, no wire load).
+At W = 1,024 (hierarchical ``slx_core``, 604,000 cells) the iteration path
+takes 1,195 ps (slack +485 ps) and the ``slx_ctl`` control path 1,186 ps
+(slack +467 ps). These misses remain:
+
+- ``slx_core`` alone fails by 126 ps from its input ``word_valid_i`` to the
+  checker residue registers (427 endpoints), with the input given 30% of the
+  period. Inside ``slx_top`` the word comes from a staging flop, and the flat
+  ``slx_top`` run at W = 128 does not show this path.
+- ``slx_top`` at W = 128 with one core fails by 63.7 ps from
+  ``m_axi_awready_i`` to the page register of the DMA burst splitter (4
+  endpoints).
+- Synthesis merges the per-slice copies of the select registers into one flop
+  per line, so one select net drives 292 loads (866 ps). The iteration path
+  still has +215 ps of slack with it.
+- The W = 1,024 run was made on the RTL before the late-select rewrite, which
+  kept the logic. It has not been repeated.
+
+``make pnr`` has not been run. ``slx_top`` at W = 128 with one core
+synthesizes to about 203,000 cells, five times the size at which the flow is
+to be run unit by unit, and the reorder RAM of ``slx_cpl`` (4,128 bits)
+exceeds the flow's 4,096-bit memory limit, so the RAM wrapper has to map it to
+a macro or split it first. The gate-level test from X in Icarus has not been
+run.
 
 Weaknesses and open points
 --------------------------

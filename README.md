@@ -70,6 +70,7 @@ with read_slang, Python 3.11 and GNU make.
 | `make perf` | Target figures on the core harness and the sustained top-level load |
 | `make faults` | Single-bit upset campaign at W = 64 and 1,024 |
 | `make nct` | Constant-time bound study (exhaustive and adversarial) |
+| `make synth` | Yosys synthesis and OpenSTA timing on ASAP7 at the slow corner |
 
 The OpenROAD flow configuration in `syn/` builds `slx_top` at W = 128 with
 one core on ASAP7 at 575 MHz (`syn/config.mk`, `syn/constraint.sdc`). Neither
@@ -90,6 +91,9 @@ and no result backpressure.
 | Constant-time update cycles N_ct(w) | at most 1.75*w | floor(1.75*w): 14, 448, 1,792 at w = 8, 256, 1,024 | `make perf`, `make nct` |
 | Core busy, 8 contexts x 16 jobs, 150 to 300 cycles latency, stalls on every AXI channel, W = 1,024, two cores | at least 90% | 99.6% and 99.6% in steady state | `make perf` |
 | Model fast-mode mean at w = 1,024 (model figure) | at most 1.3*w | 1.102*w | `make nct` |
+| Iteration path, `slx_core` W = 1,024, slow corner, before placement | 1,739 ps | 1,195 ps | `make synth` |
+| `slx_ctl` control path, same run | 1,739 ps | 1,186 ps | `make synth` |
+| Worst setup slack, `slx_top` W = 128 one core, before placement | at least 0 | -63.7 ps (DMA page register), missed | `make synth` |
 | Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 99.84% (625 of 626) | `make faults` |
 | Same at W = 64 | at least 99% | 98.66% (295 of 299), missed | `make faults` |
 
