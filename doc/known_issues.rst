@@ -72,12 +72,16 @@ takes 1,195 ps (slack +485 ps) and the ``slx_ctl`` control path 1,186 ps
   checker residue registers (427 endpoints), with the input given 30% of the
   period. Inside ``slx_top`` the word comes from a staging flop, and the flat
   ``slx_top`` run at W = 128 does not show this path.
-- ``slx_top`` at W = 128 with one core fails by 63.7 ps from
+- ``slx_top`` at W = 128 with one core failed by 63.7 ps from
   ``m_axi_awready_i`` to the page register of the DMA burst splitter (4
-  endpoints).
-- Synthesis merges the per-slice copies of the select registers into one flop
-  per line, so one select net drives 292 loads (866 ps). The iteration path
-  still has +215 ps of slack with it.
+  endpoints). The splitter now steps the page in registers ahead of time, so
+  the ready input only drives a select. The DMA write engine alone shows no
+  failing endpoint with it, but the whole ``slx_top`` has not been
+  resynthesized since.
+- Synthesis merged the per-slice copies of the select registers into one flop
+  per line, so one select net drove 292 loads (866 ps, slack still +215 ps).
+  The copies now sit in their own process marked keep and survive synthesis,
+  which has not been timed again at W = 1,024.
 - The W = 1,024 run was made on the RTL before the late-select rewrite, which
   kept the logic. It has not been repeated.
 

@@ -306,21 +306,11 @@ module slx_ctl
   end
 
   // REGISTERS
-  // One copy of the selects per 64-bit slice bounds the load of each flop.
-  (* keep = "true" *) logic [NS-1:0][AbLines-1:0] sel_a_q, sel_b_q;
-  (* keep = "true" *) logic [NS-1:0][BzLines-1:0] sel_u_q, sel_y_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       op_q <= OpCount'(1);
       delta_q <= '0;
       zero_seen_q <= 1'b0;
-      for (int sl = 0; sl < NS; sl++) begin
-        sel_a_q[sl] <= AbLines'(1) << AbClear;
-        sel_b_q[sl] <= AbLines'(1) << AbClear;
-        sel_u_q[sl] <= BzLines'(1) << BzClear;
-        sel_y_q[sl] <= BzLines'(1) << BzClear;
-      end
     end else begin
       op_q <= op_d;
       delta_q <= delta_d;
@@ -329,6 +319,26 @@ module slx_ctl
       end else if (cmd_i == CMD_ITER && zero_flag) begin
         zero_seen_q <= 1'b1;
       end
+    end
+  end
+
+  // SELECT COPIES
+  // One copy of the selects per 64-bit slice bounds the load of each flop. The
+  // keep attribute sits on the process, because Yosys merges equal flops
+  // despite a keep on the declaration.
+  logic [NS-1:0][AbLines-1:0] sel_a_q, sel_b_q;
+  logic [NS-1:0][BzLines-1:0] sel_u_q, sel_y_q;
+
+  (* keep = "true" *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int sl = 0; sl < NS; sl++) begin
+        sel_a_q[sl] <= AbLines'(1) << AbClear;
+        sel_b_q[sl] <= AbLines'(1) << AbClear;
+        sel_u_q[sl] <= BzLines'(1) << BzClear;
+        sel_y_q[sl] <= BzLines'(1) << BzClear;
+      end
+    end else begin
       for (int sl = 0; sl < NS; sl++) begin
         sel_a_q[sl] <= sel_a_d;
         sel_b_q[sl] <= sel_b_d;

@@ -55,22 +55,35 @@ module slx_dma_split #(
   assign offset_sum = {1'b0, offset_q} + (PageBeatBits + 1)'(beats);
   assign last = (remaining_q == XferBeatsBits'(beats));
 
-  // The page number steps by one at a page crossing. Each half is incremented
-  // on its own and the upper one is selected by the lower carry, to keep the
-  // carry chain short.
-  logic [PageNumBits-1:0] page_next;
-  logic [HalfBits-1:0] page_low_inc;
-  logic [PageNumBits-HalfBits-1:0] page_high_inc;
+  // PAGE STEP
+  // The page number plus one is taken from registers, so that burst_ready_i only
+  // drives a select. Both the loaded page and the current page are stepped
+  // every cycle without a select, because Yosys would otherwise share one
+  // incrementer behind the load mux. The current-page value lags page_q by one
+  // cycle, which is safe because a crossing is never followed by another in
+  // the next burst.
+  logic                   page_cross;
+  logic                   load;
+  logic                   loaded_q;
+  logic [PageNumBits-1:0] req_step_q;
+  logic [PageNumBits-1:0] page_step_q;
+  logic [PageNumBits-1:0] page_step;
 
-  assign page_low_inc  = page_q[HalfBits-1:0] + 1'b1;
-  assign page_high_inc = page_q[PageNumBits-1:HalfBits] + 1'b1;
+  function automatic logic [PageNumBits-1:0] page_plus_one(input logic [PageNumBits-1:0] page);
+    logic [PageNumBits-1:0] stepped;
+    stepped[HalfBits-1:0] = page[HalfBits-1:0] + 1'b1;
+    stepped[PageNumBits-1:HalfBits] = page[PageNumBits-1:HalfBits] +
+        (PageNumBits - HalfBits)'(&page[HalfBits-1:0]);
+    return stepped;
+  endfunction
 
-  always_comb begin
-    page_next = page_q;
-    if (offset_sum[PageBeatBits]) begin
-      page_next[HalfBits-1:0] = page_low_inc;
-      if (&page_q[HalfBits-1:0]) page_next[PageNumBits-1:HalfBits] = page_high_inc;
-    end
+  assign page_cross = offset_sum[PageBeatBits];
+  assign load = req_ready_o && req_valid_i;
+  assign page_step = loaded_q ? req_step_q : page_step_q;
+
+  always_ff @(posedge clk_i) begin
+    req_step_q  <= page_plus_one(req_addr_i[AddrBits-1:PageBits]);
+    page_step_q <= page_plus_one(page_q);
   end
 
   // HANDSHAKES
@@ -86,21 +99,23 @@ module slx_dma_split #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q <= 1'b0;
-    end else if (req_ready_o) begin
-      busy_q <= req_valid_i;
+      busy_q   <= 1'b0;
+      loaded_q <= 1'b0;
+    end else begin
+      if (req_ready_o) busy_q <= req_valid_i;
+      loaded_q <= load;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (req_ready_o && req_valid_i) begin
+    if (load) begin
       page_q <= req_addr_i[AddrBits-1:PageBits];
       offset_q <= req_addr_i[PageBits-1:4];
       remaining_q <= req_beats_i;
       index_q <= '0;
       meta_q <= req_meta_i;
     end else if (advance) begin
-      page_q <= page_next;
+      if (page_cross) page_q <= page_step;
       offset_q <= offset_sum[PageBeatBits-1:0];
       remaining_q <= remaining_q - XferBeatsBits'(beats);
       index_q <= index_q + XferBeatsBits'(beats);
@@ -114,6 +129,8 @@ module slx_dma_split #(
                   !busy_q || (beats != '0 && (PageBeatBits + 1)'(beats) <= to_page), clk_i, rst_ni)
   `SLX_ASSERT_IMM(BurstWithinRequest, !busy_q || XferBeatsBits'(beats) <= remaining_q, clk_i,
                   rst_ni)
+  `SLX_ASSERT_IMM(PageStepReady, !(busy_q && page_cross) || page_step == page_plus_one(page_q),
+                  clk_i, rst_ni)
   `SLX_ASSERT_HANDSHAKE(BurstStable, burst_valid_o, burst_ready_i, {
                         burst_addr_o, burst_len_o, burst_first_o, burst_last_o}, clk_i, rst_ni)
 
