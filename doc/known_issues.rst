@@ -38,6 +38,23 @@ Targets missed
     in fields that are no longer read, so some jobs that would have completed
     correctly end as FAULT.
 
+Failing checks
+--------------
+
+- ``check:mutants``: four of the 31 mutant rows survive their tests, and the
+  two waivers allowed are used on m04 and m16 (reasons in the table).
+
+  - m01 (``slx_ctl``, the zero-seen flag set on any command other than ITER)
+    passes every core run. No command sequence that the sequencer issues
+    seems to tell it apart, but this is not proved.
+  - m20 (``slx_cpa_lane``, reset value of an output valid flag) changes only
+    one cycle after reset, when the sweep is running. Not proved.
+  - m22 (``slx_chk``, default of the resolver valid) loads zeros in states
+    where they are never sampled. eqy did not prove it (one partition failed,
+    the SAT strategy was stopped after ten minutes).
+  - m30 (``slx_red``, reset value of the zero flag) is overwritten on the
+    first clock. Not proved at the ``slx_red`` level.
+
 Proofs not closed
 -----------------
 

@@ -50,6 +50,8 @@ export -f run
       echo "$w $set ct +CT=1"
       echo "$w $set abort +ABORT=1"
       echo "$w $set resets +RESETS=4 +MAX=2000"
+      echo "$w $set rerun +UPSET=1 +MAX=200"
+      echo "$w $set fault +UPSET=2 +MAX=200"
     done
   done
 } >build/coretb/runs.txt
@@ -58,13 +60,15 @@ xargs -P "$jobs" -L 1 bash -c 'scripts/run_check.sh core_${1}_$2 bash -c "run $0
 
 # The constant-time count must agree across the shards of one set: one
 # count per opcode.
-pairs=$(cat build/coretb/exhaustive_W8_ct_s*.log 2>/dev/null |
-  sed -n 's/^ct \([A-Z]*\) w=\([0-9]*\): [0-9]* jobs, \([0-9]*\) cycles.*/\1 \2 \3/p' | sort -u)
-ops=$(echo "$pairs" | awk 'NF {print $1}' | sort -u | wc -l)
-rows=$(echo "$pairs" | awk 'NF' | wc -l)
-if [ "$ops" -eq 2 ] && [ "$rows" -eq 2 ]; then
-  echo "PASS core_ct_shards_agree" >>build/results.txt
-else
-  echo "FAIL core_ct_shards_agree" >>build/results.txt
+if [[ " $widths " == *" 8 "* ]]; then
+  pairs=$(cat build/coretb/exhaustive_W8_ct_s*.log 2>/dev/null |
+    sed -n 's/^ct \([A-Z]*\) w=\([0-9]*\): [0-9]* jobs, \([0-9]*\) cycles.*/\1 \2 \3/p' | sort -u)
+  ops=$(echo "$pairs" | awk 'NF {print $1}' | sort -u | wc -l)
+  rows=$(echo "$pairs" | awk 'NF' | wc -l)
+  if [ "$ops" -eq 2 ] && [ "$rows" -eq 2 ]; then
+    echo "PASS core_ct_shards_agree" >>build/results.txt
+  else
+    echo "FAIL core_ct_shards_agree" >>build/results.txt
+  fi
 fi
 exit 0

@@ -232,12 +232,16 @@ def copy_tree(dest):
 
 
 def test_command(tree, test):
-    """Shell command of one check, from make's dry run or the top-level test list."""
+    """Shell command of one check, from make's dry run, the core runs or the top-level test list."""
     dry = subprocess.run(["make", "-n", "test"], cwd=tree, capture_output=True, text=True)
     for line in dry.stdout.splitlines():
         match = re.search(r"run_check\.sh\s+" + re.escape(test) + r"\s+(.*)$", line)
         if match:
             return match.group(1)
+    core = re.fullmatch(r"core_\w+_W(\d+)_\w+", test)
+    if core:
+        # Every run at that width goes, and the recorded result of this one decides.
+        return f"scripts/core_tests.sh {core.group(1)} && grep -qx 'PASS {test}' build/results.txt"
     top = re.fullmatch(r"top_(\w+)_c(\d+)_w(\d+)", test)
     if top and (tree / "dv" / "top" / "tests.list").exists():
         name, cores, width = top.groups()
@@ -269,10 +273,11 @@ def run_test(tree, test, timeout):
             result = subprocess.run(["bash", "-c", command], cwd=tree, stdout=out,
                                     stderr=subprocess.STDOUT, timeout=timeout)
     except subprocess.TimeoutExpired:
-        return "killed", f"timeout after {timeout} s"
+        # A wall-clock time-out is no kill, only the testbench's own watchdog is.
+        return "timeout", f"no result after {timeout} s"
     text = log.read_text(errors="replace")
     results = tree / "build" / "results.txt"
-    built = not results.exists() or not re.search(r"^FAIL build_", results.read_text(), re.M)
+    built = not results.exists() or not re.search(r"^FAIL (core_)?build_", results.read_text(), re.M)
     if not built or ("Exiting due to" in text and "%Error" in text and "Assertion" not in text):
         return "no-build", "build error in the test"
     return ("survived", "") if result.returncode == 0 else ("killed", f"exit {result.returncode}")

@@ -74,6 +74,8 @@ module tb_slx_core
     int unsigned streams;
     bit abort_late;
     string notes;
+    int unsigned upsets;  // runs of this job given an upset
+    int unsigned upsets_done;
   endclass
   /* verilator lint_on DECLFILENAME */
 
@@ -146,6 +148,7 @@ module tb_slx_core
   int unsigned resets;  // resets in mid-job
   int unsigned show_limit;
   int unsigned watchdog_limit;
+  int unsigned upset_runs;  // runs of each job whose u gets a flipped bit
 
   // RANDOM NUMBERS
   int unsigned random_state;
@@ -381,6 +384,7 @@ module tb_slx_core
   int unsigned ct_first_line[int unsigned];
 
   int unsigned kind_jobs[4];
+  int unsigned upsets_applied;
 
   // fast-mode statistics per opcode
   longint unsigned fast_iterations[3];
@@ -455,7 +459,8 @@ module tb_slx_core
     if (c.abort_late)
       problems = {problems, $sformatf(" no res_done within %0d cycles of abort;", AbortBound)};
     if (result.job != c.staged.job) problems = {problems, " job token changed;"};
-    if (result.rerun) problems = {problems, " rerun set;"};
+    if (result.rerun != (c.upsets != 0))
+      problems = {problems, (c.upsets != 0) ? " rerun not set;" : " rerun set;"};
     if (result.status != c.expected_status) problems = {problems, " status;"};
     if (result.write_data != c.expected_write) problems = {problems, " write_data;"};
 
@@ -517,6 +522,9 @@ module tb_slx_core
       fast_jobs[c.opcode]++;
     end
 
+    if (c.upsets_done != c.upsets)
+      problems = {problems, $sformatf(" %0d of %0d upsets applied;", c.upsets_done, c.upsets)};
+    else if (c.upsets != 0) upsets_applied++;
     kind_jobs[c.kind]++;
     if (problems == "") begin
       passed++;
@@ -594,9 +602,30 @@ module tb_slx_core
     endcase
   endfunction
 
+  // A checker mismatch reruns the job once, and a second one ends it with
+  // FAULT and no result written.
+  function automatic void plan_upset(input slx_core_case c);
+    c.upsets = upset_runs;
+    if (upset_runs >= 2) begin
+      c.expected_status = ST_FAULT;
+      c.expected_write  = 1'b0;
+    end
+  endfunction
+
+  /* verilator lint_off BLKSEQ */
+  // UPSET
+  // Bit 0 of u's sum flips in the hold after the reduction, so the final
+  // coefficient of a0 is off by one and the Bezout identity cannot hold.
+  always @(negedge clk) begin
+    if (taken != null && taken.upsets_done < taken.upsets &&
+        u_core.u_seq.state_q.name() == "SQ_POST_HOLD") begin
+      u_core.u_red.gen_bezout[0].u_var.sum_q[0] = !u_core.u_red.gen_bezout[0].u_var.sum_q[0];
+      taken.upsets_done++;
+    end
+  end
+
   // The models keep their own state in blocking assignments, in the order of
   // the checks below, and drive the core's inputs with nonblocking ones.
-  /* verilator lint_off BLKSEQ */
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       if (clk && (job_take || word_start || release_slot || res_wr_valid || res_done_valid))
@@ -783,6 +812,9 @@ module tb_slx_core
                   abort_target = (abort_target + 1 + random_below(NUM_CTX - 1)) % NUM_CTX;
               end
             end
+            if (upset_runs != 0 && offered.notes == "" && offered.kind == KIND_PLAIN &&
+                offered.op_status == ST_DONE && offered.expected_write)
+              plan_upset(offered);
             job_valid <= 1'b1;
             job <= offered.staged;
             if (backpressure != 0) offer_gap = (random_below(4) == 0) ? random_below(20) : 0;
@@ -852,6 +884,8 @@ module tb_slx_core
     if (!$value$plusargs("RESETS=%d", resets)) resets = 0;
     if (!$value$plusargs("SHOW=%d", show_limit)) show_limit = 5;
     if (!$value$plusargs("WDOG=%d", watchdog_limit)) watchdog_limit = 2000 + 8 * W;
+    if (!$value$plusargs("UPSET=%d", upset_runs)) upset_runs = 0;
+    if (upset_runs > 2) $fatal(1, "+UPSET must be 0, 1 or 2");
     if (fixed_latency > 4) $fatal(1, "+LAT must be 0 (random) or 1 to 4");
 
     // The constant-time count is compared without backpressure and with a
@@ -879,6 +913,7 @@ module tb_slx_core
     file_done = 1'b0;
     finished = 1'b0;
     for (int unsigned k = 0; k < 4; k++) kind_jobs[k] = 0;
+    upsets_applied = 0;
     for (int unsigned op = 0; op < 3; op++) begin
       fast_iterations[op] = 0;
       fast_cycles[op] = 0;
@@ -927,6 +962,7 @@ module tb_slx_core
         protocol_error("abort test ran no abort");
     end
     if (ct_check != 0 && ct_jobs.num() == 0) protocol_error("constant-time check found no ct job");
+    if (upset_runs != 0 && upsets_applied == 0) protocol_error("upset test applied no upset");
     if (ct_check != 0) begin
       automatic bit compared = 1'b0;
       foreach (ct_jobs[key]) if (ct_jobs[key] > 1) compared = 1'b1;

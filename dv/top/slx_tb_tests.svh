@@ -34,6 +34,7 @@ class slx_tb_tests;
       "finding4": test_finding4();
       "ct_compare": test_ct_compare();
       "sustained": test_sustained();
+      "debug_regs": test_debug_regs();
       default: slx_tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1091,6 +1092,20 @@ class slx_tb_tests;
       end
     end
     env.finish();
+  endtask
+
+  // DEBUG WINDOW
+  task test_debug_regs();
+    ctl.debug_en = 1'b1;
+    wait_ready();
+    lite.expect_read(REG_DBG_STATUS, 32'h2, 32'h2);
+    lite.expect_read(REG_DBG_CTRL, 0, 32'h1);
+    lite.write_ok(REG_DBG_CTRL, 32'h1);
+    lite.expect_read(REG_DBG_CTRL, 32'h1, 32'h1);
+    lite.write_ok(REG_DBG_CTRL, 32'h0);
+    lite.expect_read(REG_DBG_CTRL, 0, 32'h1);
+    lite.write_ok(REG_CTRL, 1);
+    lite.write_refused(REG_DBG_CTRL, 32'h1);
   endtask
 
 endclass

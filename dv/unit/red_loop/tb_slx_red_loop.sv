@@ -6,6 +6,7 @@ module tb_slx_red_loop
 
   localparam int unsigned W = 8;
   localparam int unsigned NA = W + 2;
+  localparam int unsigned NB = W + 4;
   localparam int unsigned NS = slx_slices(W);
   localparam int unsigned D = slx_delta_bits(W);
   localparam int unsigned RunCycles = slx_ct_iterations(W) + 3;  // bound, lag and a margin
@@ -134,6 +135,44 @@ module tb_slx_red_loop
     cmd = CMD_CLEAR;
   endtask
 
+  // A run stays on hold after zero until the next load, also across a readout
+  // of a and b between two iteration commands. The readout shifts a and b
+  // only, so the Bezout variables must keep their values.
+  function automatic logic [3:0][NB-1:0] bezout_values();
+    for (int v = 0; v < 4; v++)
+      bezout_values[v] = NB'(read_word[4+2*v] + read_word[5+2*v]);
+  endfunction
+
+  task automatic hold_after_read(input logic [W-1:0] x, input logic [W-1:0] y);
+    logic [3:0][NB-1:0] held;
+    run_job_to_zero(x, y);
+    held = bezout_values();
+    cmd = CMD_READ_AB;
+    @(negedge clk);
+    cmd = CMD_ITER;
+    repeat (8) @(negedge clk);
+    if (bezout_values() != held) begin
+      errors++;
+      if (errors < 10) $display("FAIL a0 %0d b0 %0d: u y m n changed by iterations after zero", x, y);
+    end
+    jobs++;
+    cmd = CMD_CLEAR;
+  endtask
+
+  task automatic run_job_to_zero(input logic [W-1:0] x, input logic [W-1:0] y);
+    @(negedge clk);
+    a0 = x;
+    b0 = y;
+    const_cmd = CONST_SHIFT;
+    cmd = CMD_HOLD;
+    @(negedge clk);
+    const_cmd = CONST_HOLD;
+    cmd = CMD_INIT;
+    @(negedge clk);
+    cmd = CMD_ITER;
+    repeat (RunCycles) @(negedge clk);
+  endtask
+
   initial begin
     errors = 0;
     jobs = 0;
@@ -146,6 +185,9 @@ module tb_slx_red_loop
     rst_n = 1'b1;
     for (int x = 1; x < (1 << W); x++) begin
       for (int y = 1; y < (1 << W); y += 2) run_job(W'(x), W'(y));
+    end
+    for (int x = 1; x < (1 << W); x += 17) begin
+      for (int y = 1; y < (1 << W); y += 34) hold_after_read(W'(x), W'(y));
     end
     @(negedge clk);
     $display("%0d jobs, %0d errors", jobs, errors);
