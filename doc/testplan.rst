@@ -62,6 +62,7 @@ Swap of an even b0 undone (review finding 2)       finding2        XGCD(3,4), XG
 Shared storage does not stall others (finding 4)   finding4        long constant-time job and 12 invalid descriptors
 Constant-time cycles and AXI sequence              ct_compare      zero, not invertible, bits above w, power of two
 Sustained load, core occupancy (``make perf``)     sustained       8 contexts x 16 jobs, W = 1,024, two cores
+Debug window permission and halt bit               debug_regs      strap set, halt bit read back, refused under lock
 =================================================  ==============  ==========================================================
 
 Tests run at W = 64 with one core. Seven of them run again at W = 256, where
@@ -89,7 +90,9 @@ Core and unit tests
 The core testbench (``dv/core``) runs the model's vector files against
 ``slx_core`` alone. All 65,536 pairs at W = 8 run in both modes and with
 aborts, and seeded and corner sets run at W = 16, 64 and 256 with random
-backpressure, constant-time cycle checks, aborts and resets. At W = 1,024 the
+backpressure, constant-time cycle checks, aborts, resets, and an upset of u
+after the reduction that must cause a flagged rerun (one upset) or FAULT
+(an upset in both runs). At W = 1,024 the
 corner set and 20 constant-time random pairs run. ``unit_red_loop`` runs
 every W = 8 pair through ``slx_red`` and ``slx_ctl`` with the proof
 properties bound in as concurrent assertions. The ring, DMA, completion,
