@@ -2,9 +2,9 @@ Reduction algorithm
 ===================
 
 The engine computes the extended GCD with a carry-save, subtraction-based
-reduction that follows the XGCD accelerator of the reference "XGCD
-Accelerator Chip" (sections "Dataflow overview", "Critical path" and "How to
-know if a > b"). This note gives the exact rules. The Python reference model
+reduction that follows "A 3.25 GHz Large-Integer Extended GCD Accelerator in
+12 nm" (sections "Dataflow overview", "Critical path" and "How to know if
+a > b"), but none of its sizes. This note gives the exact rules. The Python reference model
 (``dv/model``) and the RTL both follow it, and where they disagree this text
 decides.
 
