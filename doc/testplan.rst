@@ -97,3 +97,25 @@ corner set and 20 constant-time random pairs run. ``unit_red_loop`` runs
 every W = 8 pair through ``slx_red`` and ``slx_ctl`` with the proof
 properties bound in as concurrent assertions. The ring, DMA, completion,
 staging and FIFO units have their own testbenches under ``dv/unit``.
+
+Planned tests
+-------------
+
+These cases wait for the key unit and the debug logic. Their rules are in the
+interface specification already.
+
+====================================================  ==================  ===================================================
+Case                                                  Test                Expected
+====================================================  ==================  ===================================================
+Three secret jobs open, A's final word lacks last     key_framing         A ends KEY_ERROR, B and C complete with their own
+                                                                          words (routed by ID)
+Key manager accepts requests and sends no words       key_timeout         Each job ends KEY_ERROR after KEY_TIMEOUT, its slot
+                                                                          is freed, other contexts keep completing
+Abort of a context with secret jobs waiting on words  key_abort           ABORTED records, late words with those IDs dropped
+Two secret jobs on one handle on two cores, one       key_result_id       One result packet per request, each with its ID,
+aborted                                                                   status only for the aborted one
+Secret INV with k = 0 and with gcd(k, n) = 3          key_status          Record reads DONE with zero iterations, the status
+                                                                          goes on the key result stream only
+Reset in a secret job, then debug readout             key_reset_sweep     Cleared state, next secret job correct
+Halt, then a secret job, lock, strap drop, abort      debug_halt          Core resumes, no secret job on a halted core
+====================================================  ==================  ===================================================
