@@ -24,7 +24,7 @@ TOP_CONFIGS := top_w64_c1_x8:-GW=64:-GNUM_CORES=1:-GNUM_CTX=8 \
 	top_w2048_c1_x16:-GW=2048:-GNUM_CORES=1:-GNUM_CTX=16
 CORE_CONFIGS := core_w8:-GW=8 core_w16:-GW=16 core_w64:-GW=64 core_w1024:-GW=1024
 
-.PHONY: all ci lint test elab formal mutants nct perf faults synth clean summary \
+.PHONY: all ci lint test elab formal mutants nct perf faults synth pnr clean summary \
 	test-model test-unit test-core test-top results-clear
 
 all: ci
@@ -105,6 +105,10 @@ synth: results-clear
 
 nct:
 	@$(PYTHON) dv/model/nct_study.py
+
+# The flow runs on slx_top at W = 128 with one core, as syn/config.mk sets.
+pnr:
+	@$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -7,20 +7,22 @@ subtraction-based core, and writes the gcd with signed Bezout coefficients, or
 the canonical inverse, followed by an in-order completion record.
 
 ```
-        AXI4-Lite 32b            AXI4 128b master              key manager
-             |                          |                           |
-        +----------+  cfg/status  +----------+   desc reads   +-----------+
-        | slx_regs |<------------>| slx_ring |--------------->|  slx_dma  |
-        +----------+              +----------+                +-----------+
-             ^ irq                   | jobs    | invalid         ^     ^
-             |                       v         v                 |     |
-        +----------+  results  +-----------+  +-----------+      |     |
-        | slx_cpl  |<----------| slx_core  |<-| slx_stage |------+     |
-        +----------+           | seq  red  |  +-----------+ operand    |
-             |                 | ctl  cpa  |     per core   reads      |
-             +-- result and    | chk       |                           |
-                 record writes +-----------+ x NUM_CORES               |
-                 ----------------------------------------------------->+
+  AXI4-Lite 32b                                      AXI4 128b master
+       |                                                    |
+  +----------+  cfg/status  +----------+  desc reads   +---------+
+  | slx_regs |<------------>| slx_ring |-------------->|         |
+  +----------+              +----------+               |         |
+       ^                      |      | invalid jobs    |         |
+       | irq events      jobs v      +--------+        |         |
+       |              +-----------+           |        | slx_dma |
+       |              | slx_stage |---- operand reads ->|         |
+       |              +-----------+           |        |         |
+       |                    | words           v        |         |
+       |              +-----------+      +---------+   |         |
+       |              | slx_core  |----->| slx_cpl |-->|         |
+       |              +-----------+      +---------+   +---------+
+       |               x NUM_CORES        |   result and record writes
+       +----------------------------------+
 ```
 
 ## Features
@@ -56,9 +58,11 @@ missed at W = 64. `doc/known_issues.rst` lists everything that is missing or fai
 
 ## Running
 
-The test command is `make ci`, which runs `lint`, `test` and `elab` and ends
-with a line of passed and failed checks. It needs Verilator 5, slang, Yosys
-with read_slang, Python 3.11 and GNU make.
+The test command is `make ci`, which runs `lint`, `test`, `elab` and
+`mutants` and ends with a line of passed and failed checks. A failing check
+that `doc/known_issues.rst` names is reported there and does not fail the
+run. On an 8-core machine it takes about 20 minutes. It needs Verilator 5,
+slang, Yosys with read_slang, Python 3.11 and GNU make.
 
 | Target | What it runs |
 |---|---|
@@ -71,6 +75,7 @@ with read_slang, Python 3.11 and GNU make.
 | `make faults` | Single-bit upset campaign at W = 64 and 1,024 |
 | `make nct` | Constant-time bound study (exhaustive and adversarial) |
 | `make synth` | Yosys synthesis and OpenSTA timing on ASAP7 at the slow corner |
+| `make pnr` | The OpenROAD flow on `slx_top` at W = 128 with one core (not yet run) |
 
 The OpenROAD flow configuration in `syn/` builds `slx_top` at W = 128 with
 one core on ASAP7 at 575 MHz (`syn/config.mk`, `syn/constraint.sdc`). Neither
