@@ -59,8 +59,10 @@ Proofs not closed
 -----------------
 
 ``make formal`` runs five proof files. It is not part of ``make ci`` because
-the Bezout, termination and constant-time proofs take from ten minutes to
-over an hour each.
+the Bezout and constant-time proofs take from ten minutes to over an hour
+each. The carry-save shift and zero-detect lemmas (W = 8, 12, 16) and the
+termination proof (zero within N_ct(8) = 14 updates, bounded at depth 20)
+pass on the current RTL.
 
 - The Bezout invariants are proved one update at a time at W = 8: every
   update rule of ``slx_red`` keeps both identities from any state within the
@@ -68,8 +70,6 @@ over an hour each.
   proves the control always picks an exact update (``bezout`` run8, abc pdr)
   was stopped undecided after 30 minutes, and the exact division of m and n is
   argued from the identity, not proved. W = 16 was not run.
-- The termination proof (zero within N_ct(8) = 14 updates, depth 20) passed on
-  ``slx_red`` before its late-select rewrite and has not been rerun since.
 - The constant-time miter (two cores, different operands, equal cycle count,
   depth 100) was not proved. Its first runs failed on a harness assumption,
   and the corrected harness has not been run.
