@@ -66,7 +66,8 @@ pass on the current RTL.
 
 - The Bezout invariants are proved one update at a time at W = 8: every
   update rule of ``slx_red`` keeps both identities from any state within the
-  stated bounds, and the start state holds them. The whole-run task that
+  stated bounds, and the start state holds them (six step tasks, depth 2,
+  passing on the current RTL). The whole-run task that
   proves the control always picks an exact update (``bezout`` run8, abc pdr)
   was stopped undecided after 30 minutes, and the exact division of m and n is
   argued from the identity, not proved. W = 16 was not run.
