@@ -83,15 +83,17 @@ list carries it.
      - medium
      - ``make perf`` and ``make faults`` run them on a core harness, sharded
        by seed. ``make test`` keeps to W = 64 and 256 and small samples.
-     - ``make perf`` (core harness and sustained top-level load).
-       ``make faults`` is planned.
+     - ``make perf`` (core harness and sustained top-level load) and
+       ``make faults`` (core harness, sharded by seed).
    * - 9
      - An upset of the zero flag or the constant-time counter ends the run
        early with a result that still passes the identity.
      - medium
      - The zero detect is recomputed at POST entry, and the zero flag and the
        iteration counter are kept in two compared copies.
-     - Planned (``make faults``).
+     - ``make faults`` samples the zero flags, iteration counters and delta
+       by name as well as every core flop uniformly. The compared copies
+       were made independent after the first campaign.
    * - 10
      - Seeded random sets peak near 1.14*w and cannot set the constant-time
        bound.
