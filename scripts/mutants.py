@@ -195,6 +195,10 @@ def draw(args):
     tests = TESTS | dict(item.split("=", 1) for item in args.test)
     drawn = []
     for role, units in (("control", CONTROL), ("datapath", DATAPATH)):
+        if args.units:
+            units = [unit for unit in units if unit in args.units]
+            if not units:
+                continue
         pool = [line for line in candidates(units) if line not in taken]
         picked = shuf(pool, args.per_role, args.seed, role)
         if len(picked) < args.per_role:
@@ -347,6 +351,8 @@ def main():
     p_draw.add_argument("--seed", type=int, default=1)
     p_draw.add_argument("--per-role", type=int, default=PER_ROLE)
     p_draw.add_argument("--add", action="store_true", help="append to an existing table")
+    p_draw.add_argument("--units", nargs="+", default=[], metavar="UNIT",
+                        help="draw only from these units (still split by role)")
     p_draw.add_argument("--test", action="append", default=[], metavar="UNIT=CHECK",
                         help="check for a unit instead of the one in TESTS")
     p_run = sub.add_parser("run", help="apply each mutant to a copy and run its test")
