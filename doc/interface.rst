@@ -162,7 +162,8 @@ Offset  Name          Access  Reset        Fields
 0x008   CTRL          W1S     0            [0] lock. Set by writing 1, cleared only
                                            by reset
 0x00C   STATUS        RO      0            [0] ready (sweep done), [1] debug
-                                           permitted, [2] strap, [3] lock
+                                           permitted by strap, lock and sweep,
+                                           [2] strap, [3] lock
 0x010   IRQ_STATUS    W1C     0            [15:0] completion per context, [31:16]
                                            error per context
 0x014   IRQ_MASK      RW      0            Same layout, 1 enables
@@ -171,6 +172,8 @@ Offset  Name          Access  Reset        Fields
 0x01C   COAL_TIMEOUT  RW      0            [15:0] cycles from the first unreported
                                            completion, 0 disables the timer
 0x020   KEY_TIMEOUT   RW      0x00100000   Cycles a key request may stay open
+0x024   KEY_DROPPED   RO      0            Key operand words accepted and dropped
+                                           because their ID had no open request
 0x030   JOBS_DONE     RO      0            Records posted
 0x034   JOBS_ERROR    RO      0            Records posted with a status other
                                            than DONE
@@ -247,18 +250,168 @@ Doorbell and completion head rules:
 Debug window
 ~~~~~~~~~~~~
 
-Offsets 0x800 to 0x8FF. Debug is permitted when the strap is set, the lock
-is clear, the sweep is done and the selected core holds no secret job. Every
-access while debug is not permitted answers SLVERR.
+The debug window halts one core at a time before a reduction update, steps
+it one update at a time and reads its reduction state. It occupies offsets
+0x800 to 0x8FF. Offsets 0x810 and above are unmapped.
 
-======  ==========  ======  ================================================
-Offset  Name        Access  Fields
-======  ==========  ======  ================================================
-0x800   DBG_CTRL    RW      [0] halt, [1] step (W1S), [5:4] core
-0x804   DBG_STATUS  RO      [0] halted, [1] permitted, [7:4] core state
-0x808   DBG_SELECT  RW      [3:0] register, [15:8] word
-0x80C   DBG_DATA    RO      32 bits of the selected word
-======  ==========  ======  ================================================
+======  ==========  ======  =====  ===============================================
+Offset  Name        Access  Reset  Fields
+======  ==========  ======  =====  ===============================================
+0x800   DBG_CTRL    RW      0      [0] halt, [1] step (W1S), [5:4] core
+0x804   DBG_STATUS  RO      0      [0] halted, [1] permitted, [2] data ready,
+                                   [7:4] sequencer state
+0x808   DBG_SELECT  RW      0      [3:0] register, [15:8] word index
+0x80C   DBG_DATA    RO      0      Bits ``32*k + 31`` to ``32*k`` of the selected
+                                   register, where ``k`` is the word index
+======  ==========  ======  =====  ===============================================
+
+Permission
+^^^^^^^^^^
+
+Debug is permitted for core ``c`` when the synchronized strap is set,
+CTRL.lock is clear, the clearing sweep is done, and core ``c`` has no secret
+job. A core has a secret job from the cycle a secret job is staged for it
+until the core and its staging slot have finished zeroizing after that job.
+STATUS.debug (0x00C bit 1) shows the first three terms only.
+
+- Every access to DBG_STATUS, DBG_SELECT and DBG_DATA, and every DBG_CTRL
+  read, is checked against the core selected in DBG_CTRL. It answers SLVERR
+  and has no effect when debug is not permitted for that core. A DBG_STATUS
+  read that is answered therefore shows bit 1 set.
+- A DBG_CTRL write is checked against the core it names in bits 5:4, so
+  software can move away from a core that holds a secret job. It answers
+  SLVERR and changes nothing when that core is at or above NUM_CORES or debug
+  is not permitted for it.
+- When debug stops being permitted for a core, its halt bit and any step
+  waiting for it are cleared in the same cycle, and the core resumes.
+
+Halt and step
+^^^^^^^^^^^^^
+
+DBG_CTRL stores one halt bit per core. A write selects the core in bits 5:4
+and sets that core's halt bit to bit 0. The other cores keep theirs. A read
+returns the selected core, its halt bit and, in bit 1, whether a step is
+still waiting for it.
+
+A core whose halt bit is set stops before its next reduction update.
+
+- In the ITER state it holds at once. An update that is already in flight
+  completes, so the state shown is always the state after a whole number of
+  updates.
+- Earlier in a job (IDLE, DISPATCH, LOAD, INIT) it runs on and stops before
+  the first update. Stages that follow ITER run unchanged.
+- DBG_STATUS.halted reads 1 only while the core is in ITER, holds because of
+  its halt bit, has no update in flight and has no step waiting.
+- The halt ends when the run ends, that is when the zero flag is seen in
+  fast mode or after ``N_ct(w)`` update cycles in constant-time mode. The
+  core then finishes the job as usual. In fast mode the two lag updates that
+  follow the zero state are applied without a step, so a fast job cannot be
+  stepped past the update that makes ``a`` or ``b`` zero.
+- Clearing the halt bit resumes the core. A job that was halted ends with
+  the same result fields, status and iteration count as the same job run
+  without a halt.
+
+Writing DBG_CTRL with bits 1 and 0 both set asks for one step of the named
+core. The core applies exactly one update cycle and holds again. The
+iteration count (register 7) rises by exactly one, and the values read
+afterwards equal the reference model's state after that update. A step
+written while the core is still before ITER is applied as the first update.
+A step written with bit 0 clear, or while another step is still waiting, has
+no further effect. In constant-time mode an update cycle after the lag
+updates is a hold, so a step there raises the count and leaves the values
+unchanged, as in the model's trace.
+
+Abort wins over halt. A halted core whose job's context is aborted ends that
+job as ABORTED within the 8 cycles given under Abort and drain. Its halt bit
+stays set, so its next job halts again.
+
+A halted constant-time job takes more cycles than the same job unhalted.
+Its record is the normal record, with no flag. The constant-time guarantee
+holds only for jobs that are not halted. slx_ring never dispatches a secret
+job to a core whose halt bit is set. Such a job goes to another core or
+waits, while jobs that are not secret may still be staged on the halted
+core.
+
+Sequencer state
+^^^^^^^^^^^^^^^
+
+DBG_STATUS[7:4] shows the state of the selected core.
+
+====  ========  ===========================================================
+Code  State     Meaning
+====  ========  ===========================================================
+0     SWEEP     Clearing after reset
+1     IDLE      No job
+2     DISPATCH  Job taken from the staging slot
+3     LOAD      Operands loaded and 3*a0, 3*b0 formed
+4     INIT      Reduction state set up
+5     ITER      Reduction updates, or held by the halt bit
+6     POST      Zero flag checked after the run
+7     SLOT      Waiting for a free result slot
+8     PASS      Result passes through the CPA
+9     FINISH    Checker verdict
+10    FAIL      Checker mismatch or watchdog, rerun or FAULT follows
+11    ABORT     Job ended by an abort
+12    RESULT    Result handed to the completion unit
+15    OTHER     Any other state
+====  ========  ===========================================================
+
+State readout
+^^^^^^^^^^^^^
+
+DBG_SELECT names a register of the reduction state and a 32-bit word of it.
+The values are those of the core's own operands after the common power of
+two is stripped and the swap is applied, as the reduction algorithm note
+defines ``a``, ``b``, ``u``, ``y``, ``m`` and ``n``.
+
+====  ===============  ======================================================
+Code  Register         Value
+====  ===============  ======================================================
+0     a                Value of the carry-save pair, two's complement
+1     b                As a
+2     u                As a
+3     y                As a
+4     m                As a
+5     n                As a
+6     delta            Sign-extended to 32 bits
+7     iteration count  Update cycles applied so far in this run
+8     job              [3:0] context, [7:4] opcode, [8] ct
+9-15  reserved         Reads 0
+====  ===============  ======================================================
+
+- The value of a pair is the sum of its two vectors, each taken as a signed
+  number. Word ``k`` holds bits ``32*k + 31`` to ``32*k`` of that value, and
+  words above the pair read as its sign extension, up to word 255.
+- For registers 6 to 8, word 0 holds the field and higher words read as its
+  extension (the sign for delta, zero for the others).
+- The iteration count starts at 0 with each run, a rerun included, and
+  equals the number of entries of the model's per-update trace applied so
+  far. In fast mode it equals ``T`` only after the run.
+
+A write of DBG_SELECT, a step and the start of a halt each start a new
+conversion, and DBG_STATUS[2] reads 0 until it is done. The word is ready at
+most 256 cycles after the DBG_SELECT write or after DBG_STATUS.halted rises.
+DBG_SELECT is one register shared by all cores, and every halted core
+converts the selected word for itself.
+
+A DBG_DATA read is answered when DBG_STATUS.halted and DBG_STATUS[2] are both
+1. While the word is not ready the read waits. If DBG_STATUS.halted is 0 when
+the read arrives, or falls while it waits, the read answers SLVERR with zero
+data. A readout does not change the reduction state, the zero detect or any
+counter, and reading does not count as an update.
+
+Refused accesses
+^^^^^^^^^^^^^^^^
+
+Each of these answers SLVERR and has no effect. A refused read returns zero.
+
+- Any debug access while debug is not permitted for the core it is checked
+  against, as given under Permission. This includes the whole clearing sweep
+  after reset and the cycles before it.
+- A DBG_CTRL write naming a core at or above NUM_CORES.
+- A write of DBG_STATUS or DBG_DATA.
+- A DBG_DATA read while DBG_STATUS.halted is 0, as given above.
+- An access to 0x810 to 0x8FF.
 
 Descriptor
 ----------
