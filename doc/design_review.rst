@@ -77,7 +77,9 @@ list carries it.
      - Halt and step act only while debug is permitted, the core resumes
        when permission drops, no secret job is staged on a halted core, and
        abort wins over halt.
-     - Planned (debug not built).
+     - Core runs ``core_*_halt`` (halts, steps and readouts with aborts,
+       ``make test``). The top-level cases, and the ring's refusal to stage
+       a secret job on a halted core, are planned.
    * - 8
      - The target campaigns at W = 1,024 do not fit the ten-minute test run.
      - medium

@@ -13,10 +13,16 @@ Features not built
   port rules of the interface specification (request IDs, timeout, one result
   packet per request), zeroization after a secret job and design review rows
   3, 6 (secret part), 11, 12 and 14 are untested.
-- Debug halt, step and state readout are not built. The debug window answers
-  SLVERR unless debug is permitted and otherwise reads zero. The permission
-  does not yet include the "no secret job on the selected core" term. Design
-  review row 7 is untested.
+- The debug window is built in ``slx_regs`` and the cores, but its
+  top-level tests (``debug_step``, ``debug_halt_resume``, ``debug_refused``,
+  the row 7 case, a debug access in the first cycle after reset and a strap
+  change in mid job) are not written. Only ``debug_regs`` and the core runs
+  ``core_*_halt`` exercise it.
+- ``core_secret_i`` and ``key_dropped_i`` of ``slx_regs`` are tied low in
+  ``slx_top`` until the key unit drives them, so the secret term of the
+  debug permission and KEY_DROPPED are untested. The halt bits
+  (``core_halted``) are not yet connected to ``slx_ring``, which therefore
+  does not keep secret jobs off a halted core.
 - ``make coverage`` does not exist, so line, branch and cover-point figures
   are not measured.
 
@@ -112,6 +118,16 @@ run.
 
 Weaknesses and open points
 --------------------------
+
+- The debug halt adds three flops to ``slx_ctl`` (the update-aligned zero
+  flag) and a mux level on the path from the zero flag to the next select.
+  An upset of these flops in the cycle that the zero is reached changes
+  the number of lag updates, which gives a different but valid Bezout pair
+  that the checker does not report. ``make faults`` and ``make synth`` have
+  not been rerun with them.
+- The debug readout of a core is checked in the core runs against both
+  Bezout identities in exact arithmetic and the step count, not against the
+  model's per-update trace, which the model does not write yet.
 
 - The constant-time bound N_ct(w) = floor(1.75*w) is met exactly by the worst
   case at several small widths (w = 3, 4, 5, 6, 7, 9, 10, 11), so it has no

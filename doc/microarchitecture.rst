@@ -90,6 +90,11 @@ slx_regs
    input  logic            [NC-1:0]    core_busy_i,
    input  logic                        sweep_done_i,
    input  logic                        debug_en_i,     // synchronized strap
+   input  logic                        key_dropped_i,  // pulse per key word dropped
+   input  logic            [NC-1:0]    core_secret_i,  // secret job staged, running or zeroizing
+   output slx_dbg_req_t    [NC-1:0]    dbg_req_o,
+   input  slx_dbg_rsp_t    [NC-1:0]    dbg_rsp_i,
+   output logic            [NC-1:0]    core_halted_o,  // halt bits, to slx_ring
    output logic            [7:0]       coal_count_o,
    output logic            [15:0]      coal_timeout_o,
    output logic            [31:0]      key_timeout_o,
@@ -228,7 +233,10 @@ slx_core
    output logic            [63:0]      res_wr_data_o,
    output logic                        res_done_valid_o,
    output slx_result_t                 res_done_o,
-   input  logic                        res_done_ready_i
+   input  logic                        res_done_ready_i,
+   // debug window
+   input  slx_dbg_req_t                dbg_req_i,
+   output slx_dbg_rsp_t                dbg_rsp_o
 
 The core waits for ``res_slot_ready_i`` before it writes any word of a job,
 and the slot it fills is closed by the ``res_done`` transfer. The word
@@ -318,3 +326,56 @@ it, and POST fails a run whose count is not the bound plus the zero lag. The
 watchdog covers both modes. A parity bit over the job token is taken when the
 job is taken, and a parity error or a mismatch between the held token and the
 result token ends the job as FAULT with no write.
+
+Debug halt, step and readout
+----------------------------
+
+``slx_regs`` keeps one halt bit and one waiting step per core and sends them
+to the core in ``slx_dbg_req_t``, together with DBG_SELECT and a one-cycle
+select pulse. The halt bits are cleared in the cycle that a core's permission
+drops, so the core never waits on a bit that software can no longer clear.
+The same bits go to ``slx_ring`` as ``core_halted``.
+
+We halt by holds, not by a clock enable. While the halt bit is set and the
+run is open, ``slx_seq`` issues CMD_HOLD in INIT and ITER where it would
+issue CMD_ITER (a bubble). A step lets exactly one CMD_ITER through and is
+acknowledged by ``step_taken``. The run is open in INIT, and in ITER until
+the constant-time bound is reached or, in fast mode, until the raw zero flag
+has been seen. The core reports ``halted`` after three bubbles in a row,
+when no update is in flight and the state is stable.
+
+Bubbles disturb two things that assume one update per cycle:
+
+- The zero flag of ``slx_red`` describes the state of the previous cycle.
+  ``slx_ctl`` now forces holds from a flag aligned to updates rather than
+  cycles. It remembers the flag from before the last update that changed the
+  state (``zero_before``) and from before the update before that
+  (``zero_lagged``), so the two lag updates are applied however the bubbles
+  fall. The same flag ends a fast run in ``slx_seq``. Without bubbles it is
+  the registered flag itself.
+- The loop count advances only on cycles that are not bubbles, so the
+  constant-time bound and the watchdog count updates. The iteration count
+  taken at the first zero subtracts two less the bubbles of the last two
+  cycles.
+
+``slx_dbg`` converts the selected word. A conversion starts when the core is
+halted and is restarted by the select pulse or by the end of the halt. It
+walks the 32-bit chunks of the selected pair from chunk 0 up to the word
+asked for, one chunk per cycle, through a registered select per group of
+eight chunks, a group select and a 32-bit add with the carry kept. The
+chunk picks are registered once per group, so no select line drives more
+than 64 bits. At W = 1,024 a word is ready at most 38 cycles after the
+conversion starts, and at W = 2,048 at most 70 cycles.
+
+A held pair is not static. Every cycle the hold path passes it through the
+half adder of the shift correction, so carries move up one bit per cycle
+while the value stays the same. The chunks of one conversion are sampled in
+consecutive cycles, so a carry that leaves chunk ``j`` (both vectors set in
+its top bit) reaches chunk ``j + 1`` exactly when that chunk is sampled.
+``slx_dbg`` drops that carry from the chunk sum to count it once. The top
+chunk holds bit W and the two top bits that the hold folds into the sum
+vector, so it is read as a snapshot, and the words above it are the sign of
+its result. Registers 6 to 8 (delta, count and job) are taken directly.
+
+The readout only reads the state vectors, so the state, the zero detect and
+the counters are left as they were.

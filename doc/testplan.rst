@@ -93,7 +93,17 @@ aborts, and seeded and corner sets run at W = 16, 64 and 256 with random
 backpressure, constant-time cycle checks, aborts, resets, and an upset of u
 after the reduction that must cause a flagged rerun (one upset) or FAULT
 (an upset in both runs). At W = 1,024 the
-corner set and 20 constant-time random pairs run. ``unit_red_loop`` runs
+corner set and 20 constant-time random pairs run.
+
+The halt runs (``core_*_halt``) halt the core at random points of about one
+job cycle in 40 (one in 16 for a sixteenth of the W = 8 pairs), with aborts
+mixed in at W = 16 to 256. At every halt they read all words of a, b, u, y,
+m and n, word 255 of a, delta, the count and the job, and check both Bezout
+identities in exact integers, the sign words and the job fields. Three
+halts in four end in a step, after which the count must be one higher. The
+job's result and iteration count are then compared with the vector file as
+for any other run, which checks that a halted job ends as an undisturbed
+one. ``unit_red_loop`` runs
 every W = 8 pair through ``slx_red`` and ``slx_ctl`` with the proof
 properties bound in as concurrent assertions. The ring, DMA, completion,
 staging and FIFO units have their own testbenches under ``dv/unit``.
@@ -101,8 +111,8 @@ staging and FIFO units have their own testbenches under ``dv/unit``.
 Planned tests
 -------------
 
-These cases wait for the key unit and the debug logic. Their rules are in the
-interface specification already.
+These cases wait for the key unit or for top-level debug tests. Their rules
+are in the interface specification already.
 
 ====================================================  ==================  ===================================================
 Case                                                  Test                Expected
@@ -118,4 +128,8 @@ Secret INV with k = 0 and with gcd(k, n) = 3          key_status          Record
                                                                           goes on the key result stream only
 Reset in a secret job, then debug readout             key_reset_sweep     Cleared state, next secret job correct
 Halt, then a secret job, lock, strap drop, abort      debug_halt          Core resumes, no secret job on a halted core
+Fast job stepped through every update                 debug_step          Readout after each step equals the model's trace
+Halt in mid run, read everything, resume              debug_halt_resume   Result and count of an undisturbed run
+Strap low, lock set, secret job on the core           debug_refused       Every debug access refused, other traffic unchanged
+Debug access right after reset, strap change in job   debug_reset         Refused in the sweep, core resumes on strap drop
 ====================================================  ==================  ===================================================

@@ -7,5 +7,6 @@ rtl/core/slx_ctl.sv
 rtl/core/slx_cpa_lane.sv
 rtl/core/slx_cpa.sv
 rtl/core/slx_chk.sv
+rtl/core/slx_dbg.sv
 rtl/core/slx_seq.sv
 rtl/core/slx_core.sv

@@ -36,6 +36,7 @@ export -f run
           echo "8 exhaustive_W8 ct_s$shard +CT=1 +SHARDS=8 +SHARD=$shard"
         done
         echo "8 exhaustive_W8 abort +ABORT=1 +MAX=20000"
+        echo "8 exhaustive_W8 halt +HALT=16 +SHARDS=16 +SHARD=3 +WDOG=200000"
         sets="corners_W8"
         ;;
       1024)
@@ -52,6 +53,7 @@ export -f run
       echo "$w $set resets +RESETS=4 +MAX=2000"
       echo "$w $set rerun +UPSET=1 +MAX=200"
       echo "$w $set fault +UPSET=2 +MAX=200"
+      echo "$w $set halt +HALT=40 +ABORT=1 +MAX=100 +WDOG=400000"
     done
   done
 } >build/coretb/runs.txt

@@ -1,6 +1,7 @@
 // Vector-driven testbench of slx_core with stage and result-slot models.
 module tb_slx_core
   import slx_pkg::*;
+  import slx_core_pkg::*;
 #(
     parameter int unsigned W = 64,
     parameter int unsigned NUM_CTX = 8
@@ -106,6 +107,8 @@ module tb_slx_core
   logic res_done_valid;
   slx_result_t res_done;
   logic res_done_ready;
+  slx_dbg_req_t dbg_req;
+  slx_dbg_rsp_t dbg_rsp;
 
   slx_core #(
       .W(W),
@@ -131,7 +134,9 @@ module tb_slx_core
       .res_wr_data_o(res_wr_data),
       .res_done_valid_o(res_done_valid),
       .res_done_o(res_done),
-      .res_done_ready_i(res_done_ready)
+      .res_done_ready_i(res_done_ready),
+      .dbg_req_i(dbg_req),
+      .dbg_rsp_o(dbg_rsp)
   );
 
   // OPTIONS
@@ -149,6 +154,7 @@ module tb_slx_core
   int unsigned show_limit;
   int unsigned watchdog_limit;
   int unsigned upset_runs;  // runs of each job whose u gets a flipped bit
+  int unsigned halt_rate;  // a halt about once in this many job cycles, 0 for none
 
   // RANDOM NUMBERS
   int unsigned random_state;
@@ -624,6 +630,185 @@ module tb_slx_core
     end
   end
 
+  // DEBUG WINDOW
+  // With +HALT=N the core is halted about once in N cycles of a job. Each
+  // halt reads the whole state, checks both Bezout identities in exact
+  // arithmetic, and then steps or resumes. Steps are checked by the count,
+  // and the job's result by the vector file as for any job.
+  typedef enum int unsigned {
+    DBG_RUN,
+    DBG_WAIT,
+    DBG_READ,
+    DBG_STEP
+  } dbg_phase_e;
+
+  localparam int unsigned DbgWords = (W + 5 + 31) / 32 + 1;  // words of a pair, with a sign word
+  localparam int unsigned DbgReads = 6 * DbgWords + 5;
+  localparam int unsigned DbgWaitLimit = 400;
+
+  dbg_phase_e dbg_phase;
+  int unsigned dbg_index;  // position in the read list
+  int unsigned dbg_wait;
+  bit dbg_fresh;  // a select was driven at the last edge
+  bit dbg_count_known;
+  logic [31:0] dbg_count_expected;
+  logic [31:0] dbg_words[6][DbgWords];
+  logic [31:0] dbg_extra[5];  // a word 255, delta words 0 and 1, count, job
+  int unsigned halts_done;
+  int unsigned steps_done;
+  int unsigned reads_done;
+
+  function automatic void dbg_read_target(input int unsigned index, output int unsigned code,
+                                          output int unsigned word);
+    if (index < 6 * DbgWords) begin
+      code = index / DbgWords;
+      word = index % DbgWords;
+    end else begin
+      unique case (index - 6 * DbgWords)
+        0: begin
+          code = 0;
+          word = 255;
+        end
+        1: begin
+          code = 6;
+          word = 0;
+        end
+        2: begin
+          code = 6;
+          word = 1;
+        end
+        3: begin
+          code = 7;
+          word = 0;
+        end
+        default: begin
+          code = 8;
+          word = 0;
+        end
+      endcase
+    end
+  endfunction
+
+  function automatic signed_t dbg_value(input int unsigned code);
+    signed_t value = '0;
+    for (int unsigned k = 0; k < DbgWords; k++) value[32*k+:32] = dbg_words[code][k];
+    if (dbg_words[code][DbgWords-1][31]) value = value | (~signed_t'(0) << (32 * DbgWords));
+    return value;
+  endfunction
+
+  function automatic void dbg_check_state();
+    signed_t a = dbg_value(0), b = dbg_value(1), u = dbg_value(2);
+    signed_t y = dbg_value(3), m = dbg_value(4), n = dbg_value(5);
+    signed_t a0 = signed_t'({1'b0, taken.a0});
+    signed_t b0 = signed_t'({1'b0, taken.b0});
+    logic [31:0] sign_a = {32{dbg_words[0][DbgWords-1][31]}};
+    logic [31:0] job_word = 32'({taken.staged.job.ct, 4'(taken.staged.job.opcode),
+                                 taken.staged.job.ctx});
+    reads_done++;
+    if (u * a0 + m * b0 != a)
+      protocol_error($sformatf("line %0d: readout a %s, u*a0 + m*b0 differs", taken.line_number,
+                               show_signed(a)));
+    if (y * a0 + n * b0 != b)
+      protocol_error($sformatf("line %0d: readout b %s, y*a0 + n*b0 differs", taken.line_number,
+                               show_signed(b)));
+    if (dbg_words[0][DbgWords-1] != sign_a || dbg_extra[0] != sign_a)
+      protocol_error("readout of a above the pair is not its sign");
+    if (dbg_extra[2] != {32{dbg_extra[1][31]}}) protocol_error("delta word 1 is not its sign");
+    if (dbg_count_known && dbg_extra[3] != dbg_count_expected)
+      protocol_error($sformatf("line %0d: count %0d after a step, expected %0d",
+                               taken.line_number, dbg_extra[3], dbg_count_expected));
+    if (dbg_extra[4] != job_word) protocol_error("job readout differs from the staged job");
+  endfunction
+
+  function automatic void dbg_select(input int unsigned index);
+    int unsigned code, word;
+    dbg_read_target(index, code, word);
+    dbg_req.code <= 4'(code);
+    dbg_req.word <= 8'(word);
+    dbg_req.select <= 1'b1;
+    dbg_index = index;
+    dbg_fresh = 1'b1;
+    dbg_wait = 0;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dbg_req <= '0;
+      dbg_phase = DBG_RUN;
+      dbg_count_known = 1'b0;
+    end else if (halt_rate != 0) begin
+      automatic bit run_over = taken == null || dbg_rsp.state >= 4'd6;
+      dbg_req.select <= 1'b0;
+      dbg_wait++;
+      unique case (dbg_phase)
+        DBG_RUN: begin
+          if (taken != null && busy && dbg_rsp.state <= 4'd5 && random_below(halt_rate) == 0) begin
+            dbg_req.halt <= 1'b1;
+            dbg_phase = DBG_WAIT;
+            dbg_wait = 0;
+            dbg_count_known = 1'b0;
+          end
+        end
+        DBG_WAIT: begin
+          if (dbg_rsp.halted) begin
+            if (dbg_rsp.state != 4'd5) protocol_error("halted outside ITER");
+            halts_done++;
+            dbg_select(0);
+            dbg_phase = DBG_READ;
+          end else if (run_over || dbg_wait > DbgWaitLimit) begin
+            dbg_req.halt <= 1'b0;
+            dbg_phase = DBG_RUN;
+          end
+        end
+        DBG_READ: begin
+          automatic int unsigned code, word;
+          if (!dbg_rsp.halted) begin
+            if (abort_test == 0) protocol_error("halted dropped during a readout");
+            dbg_req.halt <= 1'b0;
+            dbg_phase = DBG_RUN;
+          end else if (dbg_fresh) begin
+            dbg_fresh = 1'b0;
+          end else if (dbg_rsp.ready) begin
+            dbg_read_target(dbg_index, code, word);
+            if (code < 6 && word < DbgWords) dbg_words[code][word] = dbg_rsp.data;
+            else dbg_extra[dbg_index-6*DbgWords] = dbg_rsp.data;
+            if (dbg_index + 1 < DbgReads) begin
+              dbg_select(dbg_index + 1);
+            end else begin
+              dbg_check_state();
+              dbg_count_expected = dbg_extra[3] + 32'd1;
+              if (random_below(4) != 0) begin
+                dbg_req.step <= 1'b1;
+                dbg_phase = DBG_STEP;
+              end else begin
+                dbg_req.halt <= 1'b0;
+                dbg_phase = DBG_RUN;
+              end
+            end
+          end else if (dbg_wait > 256) begin
+            protocol_error("readout not ready within 256 cycles");
+            dbg_req.halt <= 1'b0;
+            dbg_phase = DBG_RUN;
+          end
+        end
+        DBG_STEP: begin
+          if (dbg_rsp.step_taken) begin
+            dbg_req.step <= 1'b0;
+            steps_done++;
+            dbg_count_known = 1'b1;
+            dbg_phase = DBG_WAIT;
+            dbg_wait = 0;
+          end else if (run_over) begin
+            dbg_req.step <= 1'b0;
+            dbg_req.halt <= 1'b0;
+            dbg_phase = DBG_RUN;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
   // The models keep their own state in blocking assignments, in the order of
   // the checks below, and drive the core's inputs with nonblocking ones.
   always @(posedge clk or negedge rst_n) begin
@@ -885,6 +1070,8 @@ module tb_slx_core
     if (!$value$plusargs("SHOW=%d", show_limit)) show_limit = 5;
     if (!$value$plusargs("WDOG=%d", watchdog_limit)) watchdog_limit = 2000 + 8 * W;
     if (!$value$plusargs("UPSET=%d", upset_runs)) upset_runs = 0;
+    if (!$value$plusargs("HALT=%d", halt_rate)) halt_rate = 0;
+    if (halt_rate != 0 && ct_check != 0) $fatal(1, "+HALT changes the constant-time count");
     if (upset_runs > 2) $fatal(1, "+UPSET must be 0, 1 or 2");
     if (fixed_latency > 4) $fatal(1, "+LAT must be 0 (random) or 1 to 4");
 
@@ -899,6 +1086,9 @@ module tb_slx_core
 
     passed = 0;
     failed = 0;
+    halts_done = 0;
+    steps_done = 0;
+    reads_done = 0;
     cycle = 0;
     busy_cycles = 0;
     reset_cycle = 0;
@@ -963,6 +1153,11 @@ module tb_slx_core
     end
     if (ct_check != 0 && ct_jobs.num() == 0) protocol_error("constant-time check found no ct job");
     if (upset_runs != 0 && upsets_applied == 0) protocol_error("upset test applied no upset");
+    if (halt_rate != 0) begin
+      $display("debug: %0d halts, %0d steps, %0d state readouts", halts_done, steps_done,
+               reads_done);
+      if (halts_done == 0 || steps_done == 0) protocol_error("debug test halted or stepped no job");
+    end
     if (ct_check != 0) begin
       automatic bit compared = 1'b0;
       foreach (ct_jobs[key]) if (ct_jobs[key] > 1) compared = 1'b1;

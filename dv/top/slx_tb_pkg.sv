@@ -34,6 +34,7 @@ package slx_tb_pkg;
   localparam bit [11:0] REG_COAL_COUNT = 12'h018;
   localparam bit [11:0] REG_COAL_TIMEOUT = 12'h01C;
   localparam bit [11:0] REG_KEY_TIMEOUT = 12'h020;
+  localparam bit [11:0] REG_KEY_DROPPED = 12'h024;
   localparam bit [11:0] REG_JOBS_DONE = 12'h030;
   localparam bit [11:0] REG_JOBS_ERROR = 12'h034;
   localparam bit [11:0] REG_FAULTS = 12'h038;

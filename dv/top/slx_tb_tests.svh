@@ -268,7 +268,8 @@ class slx_tb_tests;
     bit [31:0] value;
     bit [31:0] config_value;
     int resp;
-    int unsigned unmapped[$] = '{12'h024, 12'h028, 12'h02C, 12'h0FC, 12'h12C, 12'h13C, 12'h7FC};
+    int unsigned unmapped[$] = '{12'h028, 12'h02C, 12'h0FC, 12'h12C, 12'h13C, 12'h7FC, 12'h810,
+                                 12'h8FC};
 
     lite.expect_read(REG_ID, IdMagic);
     config_value = env.build_width | (env.num_cores - 1) << 12 | env.num_ctx << 15 | env.credit_jobs << 20;
@@ -279,6 +280,7 @@ class slx_tb_tests;
     lite.expect_read(REG_COAL_COUNT, 1);
     lite.expect_read(REG_COAL_TIMEOUT, 0);
     lite.expect_read(REG_KEY_TIMEOUT, 32'h0010_0000);
+    lite.expect_read(REG_KEY_DROPPED, 0);
     lite.expect_read(REG_JOBS_DONE, 0);
     wait_ready();
     lite.expect_read(REG_STATUS, 32'h1, 32'hF);
@@ -295,6 +297,7 @@ class slx_tb_tests;
     lite.write_refused(REG_STATUS, 0);
     lite.write_refused(REG_JOBS_DONE, 5);
     lite.write_refused(REG_CYCLES, 5);
+    lite.write_refused(REG_KEY_DROPPED, 5);
     lite.write_refused(env.ctx[0].addr(REG_SQ_HEAD), 1);
     lite.write_refused(env.ctx[0].addr(REG_CQ_TAIL), 1);
     lite.write_refused(REG_IRQ_MASK, 32'h1234, 4'h7);

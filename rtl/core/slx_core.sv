@@ -36,7 +36,11 @@ module slx_core
     output logic        [  63:0] res_wr_data_o,
     output logic                 res_done_valid_o,
     output slx_result_t          res_done_o,
-    input  logic                 res_done_ready_i
+    input  logic                 res_done_ready_i,
+
+    // debug window
+    input  slx_dbg_req_t dbg_req_i,
+    output slx_dbg_rsp_t dbg_rsp_o
 );
 
   localparam int unsigned NS = slx_slices(W);
@@ -68,6 +72,10 @@ module slx_core
 
   logic [1:0] fold_valid, fold_first, fold_last;
   logic [1:0][63:0] fold_word;
+
+  logic zero_run, dbg_halted;
+  logic [  IterBits-1:0] dbg_count;
+  logic [DbgJobBits-1:0] dbg_job;
 
   slx_seq #(
       .W      (W),
@@ -138,7 +146,15 @@ module slx_core
       .chk_coef_from_cm_o  (chk_coef_from_cm),
       .chk_inverse_k_o     (chk_inverse_k),
       .chk_inverse_done_i  (chk_inverse_done),
-      .chk_inverse_ok_i    (chk_inverse_ok)
+      .chk_inverse_ok_i    (chk_inverse_ok),
+      .zero_run_i          (zero_run),
+      .dbg_halt_i          (dbg_req_i.halt),
+      .dbg_step_i          (dbg_req_i.step),
+      .dbg_step_taken_o    (dbg_rsp_o.step_taken),
+      .dbg_halted_o        (dbg_halted),
+      .dbg_state_o         (dbg_rsp_o.state),
+      .dbg_count_o         (dbg_count),
+      .dbg_job_o           (dbg_job)
   );
 
   // CONTROL
@@ -146,7 +162,7 @@ module slx_core
   logic [NS-1:0][BzLines-1:0] sel_u, sel_y;
   logic [5:0] a_sum_low, a_carry_low, b_sum_low, b_carry_low;
   logic [5:0] u_sum_low, u_carry_low, y_sum_low, y_carry_low;
-  logic signed [D-1:0] unused_delta;
+  logic signed [D-1:0] delta;
 
   slx_ctl #(
       .W(W)
@@ -172,11 +188,14 @@ module slx_core
       .sel_b_o      (sel_b),
       .sel_u_o      (sel_u),
       .sel_y_o      (sel_y),
-      .delta_o      (unused_delta)
+      .delta_o      (delta),
+      .zero_run_o   (zero_run)
   );
 
   // STATE
   logic [11:0][63:0] read_word;
+  logic [1:0][W+1:0] view_ab_sum, view_ab_carry;
+  logic [3:0][W+3:0] view_bz_sum, view_bz_carry;
 
   slx_red #(
       .W(W)
@@ -205,8 +224,35 @@ module slx_core
       .y_carry_low_o  (y_carry_low),
       .zero_a_o       (zero_a),
       .zero_b_o       (zero_b),
-      .read_word_o    (read_word)
+      .read_word_o    (read_word),
+      .view_ab_sum_o  (view_ab_sum),
+      .view_ab_carry_o(view_ab_carry),
+      .view_bz_sum_o  (view_bz_sum),
+      .view_bz_carry_o(view_bz_carry)
   );
+
+  // DEBUG READOUT
+  slx_dbg #(
+      .W(W)
+  ) u_dbg (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .halted_i  (dbg_halted),
+      .select_i  (dbg_req_i.select),
+      .register_i(dbg_req_i.code),
+      .word_i    (dbg_req_i.word),
+      .ab_sum_i  (view_ab_sum),
+      .ab_carry_i(view_ab_carry),
+      .bz_sum_i  (view_bz_sum),
+      .bz_carry_i(view_bz_carry),
+      .delta_i   (delta),
+      .count_i   (dbg_count),
+      .job_i     (dbg_job),
+      .ready_o   (dbg_rsp_o.ready),
+      .data_o    (dbg_rsp_o.data)
+  );
+
+  assign dbg_rsp_o.halted = dbg_halted;
 
   // CPA
   slx_cpa #(

@@ -100,4 +100,23 @@ package slx_core_pkg;
     return (width + 4 + 63) / 64;
   endfunction
 
+  // DEBUG WINDOW
+  localparam int unsigned DbgJobBits = 9;  // ct, opcode and context
+
+  typedef struct packed {
+    logic       halt;    // halt bit, already cleared when debug is not permitted
+    logic       step;    // a step is waiting
+    logic       select;  // DBG_SELECT written this cycle
+    logic [3:0] code;    // register code of DBG_SELECT
+    logic [7:0] word;
+  } slx_dbg_req_t;
+
+  typedef struct packed {
+    logic        halted;      // held in ITER with no update in flight
+    logic        step_taken;  // the waiting step is issued this cycle
+    logic        ready;       // data holds the selected word
+    logic [3:0]  state;
+    logic [31:0] data;
+  } slx_dbg_rsp_t;
+
 endpackage

@@ -33,7 +33,8 @@ module slx_ctl
     output logic [NS-1:0][AbLines-1:0] sel_b_o,
     output logic [NS-1:0][BzLines-1:0] sel_u_o,
     output logic [NS-1:0][BzLines-1:0] sel_y_o,
-    output logic signed [D-1:0] delta_o
+    output logic signed [D-1:0] delta_o,
+    output logic zero_run_o  // the zero flag that ends a fast run
 );
 
   // KIND, SHIFT AND K OF AN ITERATION LINE
@@ -229,11 +230,32 @@ module slx_ctl
   logic [AbLines-1:0] sel_a_d, sel_b_d;
   logic [BzLines-1:0] sel_u_d, sel_y_d;
 
-  // The flags seen during the load still describe the state before it.
-  logic zero_flag;
+  // UPDATE-ALIGNED ZERO FLAG
+  // A debug halt puts holds between updates, while the zero flag lags the
+  // state by cycles. The flag is therefore taken from the state before the
+  // second-latest update that changed it, so exactly ZeroLag updates follow
+  // the zero state however the holds fall. Without holds this is the flag
+  // itself. The flags seen during the load still describe the state before it.
+  logic applied_q, zero_before_q, zero_lagged_q;
+  logic zero_before, zero_lagged, zero_flag;
 
-  assign zero_flag  = (zero_a_i || zero_b_i) && !op_q[OpInit];
-  assign zero_force = zero_flag || zero_seen_q;
+  assign zero_before = applied_q ? (zero_a_i || zero_b_i) : zero_before_q;
+  assign zero_lagged = op_q[OpHold] ? zero_lagged_q : zero_before;
+  assign zero_flag   = zero_lagged && !op_q[OpInit];
+  assign zero_run_o  = zero_flag;
+  assign zero_force  = zero_flag || zero_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      applied_q <= 1'b0;
+      zero_before_q <= 1'b0;
+      zero_lagged_q <= 1'b0;
+    end else begin
+      applied_q <= !op_q[OpHold];
+      zero_before_q <= zero_before && cmd_i != CMD_INIT;
+      zero_lagged_q <= zero_lagged && cmd_i != CMD_INIT;
+    end
+  end
 
   always_comb begin
     op_d = '0;

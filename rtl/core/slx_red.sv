@@ -42,7 +42,13 @@ module slx_red
     output logic zero_b_o,
 
     // word readout, bottom words of every vector
-    output logic [11:0][63:0] read_word_o  // as ac bs bc us uc ys yc ms mc ns nc
+    output logic [11:0][63:0] read_word_o,  // as ac bs bc us uc ys yc ms mc ns nc
+
+    // debug view of the whole state
+    output logic [1:0][NA-1:0] view_ab_sum_o,
+    output logic [1:0][NA-1:0] view_ab_carry_o,
+    output logic [3:0][NB-1:0] view_bz_sum_o,    // u y m n
+    output logic [3:0][NB-1:0] view_bz_carry_o
 );
 
   localparam int unsigned TA = NA + 3;
@@ -302,6 +308,11 @@ module slx_red
     assign read_word_o[4+2*v]   = 64'($signed(bz_sum_q[v]));
     assign read_word_o[4+2*v+1] = 64'($signed(bz_carry_q[v]));
   end
+
+  assign view_ab_sum_o   = ab_sum_q;
+  assign view_ab_carry_o = ab_carry_q;
+  assign view_bz_sum_o   = bz_sum_q;
+  assign view_bz_carry_o = bz_carry_q;
 
 `ifdef SLX_BOUND_CHECK
   // BOUND CHECK, simulation at small W only

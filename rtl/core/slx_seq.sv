@@ -39,6 +39,7 @@ module slx_seq
     output logic           [WidthBits-1:0] bitlen_b_o,
     input  logic                           zero_a_i,
     input  logic                           zero_b_i,
+    input  logic                           zero_run_i,
     output slx_const_cmd_e                 const_cmd_o,
     output logic           [         63:0] const_word_a_o,
     output logic           [         63:0] const_word_b_o,
@@ -85,7 +86,16 @@ module slx_seq
     output logic               chk_coef_from_cm_o,
     output logic         [2:0] chk_inverse_k_o,
     input  logic               chk_inverse_done_i,
-    input  logic               chk_inverse_ok_i
+    input  logic               chk_inverse_ok_i,
+
+    // debug
+    input  logic                  dbg_halt_i,
+    input  logic                  dbg_step_i,
+    output logic                  dbg_step_taken_o,
+    output logic                  dbg_halted_o,
+    output logic [           3:0] dbg_state_o,
+    output logic [  IterBits-1:0] dbg_count_o,
+    output logic [DbgJobBits-1:0] dbg_job_o
 );
 
   localparam int unsigned NP = slx_field_words(W);  // words per result pass
@@ -255,7 +265,7 @@ module slx_seq
       SQ_ITER: begin
         if (ct && ct_last_q) begin
           state_d = SQ_POST_HOLD;
-        end else if (!ct && zero_now) begin
+        end else if (!ct && zero_run_i) begin
           state_d = SQ_POST_HOLD;
         end else if (count1_q > CountBits'(Watchdog)) begin
           state_d = SQ_FAIL;
@@ -394,6 +404,53 @@ module slx_seq
     end
   end
 
+  // DEBUG HALT
+  // A halted core issues holds instead of updates and counts none of them.
+  // The zero flag lags the state by two cycles, so the updates behind a
+  // zero are the count less the updates issued in the last two cycles.
+  logic run_open, halt_run, bubble, bubble1_q, bubble2_q;
+  logic [1:0] zero_lag;
+
+  assign run_open = state_q == SQ_INIT || (state_q == SQ_ITER && !(ct ? ct_last_q : zero1_q));
+  assign halt_run = dbg_halt_i && run_open;
+  assign bubble   = halt_run && !dbg_step_i;
+  assign zero_lag = 2'(ZeroLag) - 2'(bubble1_q) - 2'(bubble2_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bubble1_q <= 1'b0;
+      bubble2_q <= 1'b0;
+    end else begin
+      bubble1_q <= bubble;
+      bubble2_q <= bubble1_q;
+    end
+  end
+
+  assign dbg_step_taken_o = halt_run && dbg_step_i;
+  // In fast mode a zero flag on the held state ends the halt in the next cycle.
+  assign dbg_halted_o = state_q == SQ_ITER && bubble && bubble1_q && bubble2_q && (ct || !zero_now);
+  assign dbg_count_o = count1_q;
+  assign dbg_job_o = {job_q.job.ct, 4'(job_q.job.opcode), job_q.job.ctx};
+
+  always_comb begin
+    unique case (state_q)
+      SQ_SWEEP: dbg_state_o = 4'd0;
+      SQ_IDLE: dbg_state_o = 4'd1;
+      SQ_DISPATCH: dbg_state_o = 4'd2;
+      SQ_LOAD: dbg_state_o = 4'd3;
+      SQ_INIT_PREP, SQ_INIT: dbg_state_o = 4'd4;
+      SQ_ITER: dbg_state_o = 4'd5;
+      SQ_POST_HOLD, SQ_POST_CHECK: dbg_state_o = 4'd6;
+      SQ_SLOT: dbg_state_o = 4'd7;
+      SQ_PASS: dbg_state_o = 4'd8;
+      SQ_FINISH: dbg_state_o = 4'd9;
+      SQ_FAIL: dbg_state_o = 4'd10;
+      SQ_ABORT: dbg_state_o = 4'd11;
+      SQ_RESULT: dbg_state_o = 4'd12;
+      default: dbg_state_o = 4'd15;
+    endcase
+  end
+
   // COMPARED COPIES
   // Each copy steps from its own state, so an upset of one copy stays there
   // and the post check sees the difference.
@@ -406,14 +463,14 @@ module slx_seq
     zero1_d  = zero1_q;
     iter1_d  = iter1_q;
     if (state_q == SQ_INIT) begin
-      count1_d = CountBits'(1);
+      count1_d = CountBits'(!bubble);
       zero1_d  = 1'b0;
       iter1_d  = '0;
     end else if (counting) begin
-      count1_d = count1_q + 1'b1;
+      count1_d = count1_q + CountBits'(!bubble);
       if (zero_now && !zero1_q) begin
         zero1_d = 1'b1;
-        iter1_d = count1_q - CountBits'(ZeroLag);
+        iter1_d = count1_q - CountBits'(zero_lag);
       end
     end
   end
@@ -423,14 +480,14 @@ module slx_seq
     zero2_d  = zero2_q;
     iter2_d  = iter2_q;
     if (state_q == SQ_INIT) begin
-      count2_d = CountBits'(1);
+      count2_d = CountBits'(!bubble);
       zero2_d  = 1'b0;
       iter2_d  = '0;
     end else if (counting) begin
-      count2_d = count2_q + 1'b1;
+      count2_d = count2_q + CountBits'(!bubble);
       if (zero_now && !zero2_q) begin
         zero2_d = 1'b1;
-        iter2_d = count2_q - CountBits'(ZeroLag);
+        iter2_d = count2_q - CountBits'(zero_lag);
       end
     end
   end
@@ -530,8 +587,8 @@ module slx_seq
     unique case (state_q)
       SQ_SWEEP: cmd_o = CMD_CLEAR;
       SQ_INIT_PREP: cmd_o = CMD_INIT;
-      SQ_INIT: cmd_o = CMD_ITER;
-      SQ_ITER: cmd_o = (ct && ct_last_q) ? CMD_HOLD : CMD_ITER;
+      SQ_INIT: cmd_o = bubble ? CMD_HOLD : CMD_ITER;
+      SQ_ITER: cmd_o = ((ct && ct_last_q) || bubble) ? CMD_HOLD : CMD_ITER;
       SQ_ABORT: cmd_o = CMD_CLEAR;
       SQ_PASS: begin
         if (pass_q == PS_SUM && 9'(pc_q) + 9'd1 >= 9'(word_shift) + 9'd1 &&

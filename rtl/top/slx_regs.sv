@@ -4,6 +4,7 @@
 module slx_regs
   import slx_pkg::*;
   import slx_axi_pkg::*;
+  import slx_core_pkg::*;
 #(
     parameter int unsigned W = 1024,
     parameter int unsigned NUM_CORES = 2,
@@ -30,6 +31,12 @@ module slx_regs
     input logic [NUM_CORES-1:0] core_busy_i,
     input logic                 sweep_done_i,
     input logic                 debug_en_i,
+    input logic                 key_dropped_i,
+    input logic [NUM_CORES-1:0] core_secret_i,
+
+    output slx_dbg_req_t [NUM_CORES-1:0] dbg_req_o,
+    input  slx_dbg_rsp_t [NUM_CORES-1:0] dbg_rsp_i,
+    output logic         [NUM_CORES-1:0] core_halted_o,
 
     output logic [ 7:0] coal_count_o,
     output logic [15:0] coal_timeout_o,
@@ -63,6 +70,7 @@ module slx_regs
     REG_COAL_COUNT,
     REG_COAL_TIMEOUT,
     REG_KEY_TIMEOUT,
+    REG_KEY_DROPPED,
     REG_JOBS_DONE,
     REG_JOBS_ERROR,
     REG_FAULTS,
@@ -111,6 +119,7 @@ module slx_regs
         6'h06:   decoded.target = REG_COAL_COUNT;
         6'h07:   decoded.target = REG_COAL_TIMEOUT;
         6'h08:   decoded.target = REG_KEY_TIMEOUT;
+        6'h09:   decoded.target = REG_KEY_DROPPED;
         6'h0C:   decoded.target = REG_JOBS_DONE;
         6'h0D:   decoded.target = REG_JOBS_ERROR;
         6'h0E:   decoded.target = REG_FAULTS;
@@ -163,29 +172,39 @@ module slx_regs
   endfunction
 
   // STATE
-  logic                       active_q;  // low in reset and in the first cycle after it
-  logic                       lock_q;
-  logic         [RegBits-1:0] irq_status_q;
-  logic         [RegBits-1:0] irq_mask_q;
-  logic         [        7:0] coal_count_q;
-  logic         [       15:0] coal_timeout_q;
-  logic         [       31:0] key_timeout_q;
-  logic         [       31:0] jobs_done_q;
-  logic         [       31:0] jobs_error_q;
-  logic         [       31:0] faults_q;
-  logic         [       31:0] reruns_q;
-  logic         [       31:0] cycles_q;
-  logic         [       31:0] busy_q                                                    [NUM_CORES];
-  slx_ctx_cfg_t               cfg_q                                                     [  NUM_CTX];
-  logic         [NUM_CTX-1:0] abort_q;
-  logic         [NUM_CTX-1:0] bad_pointer_q;
-  logic                       dbg_halt_q;
-  logic         [        1:0] dbg_core_q;
-  logic         [        3:0] dbg_register_q;
-  logic         [        7:0] dbg_word_q;
-  logic                       debug_permitted;
+  logic active_q;  // low in reset and in the first cycle after it
+  logic lock_q;
+  logic [RegBits-1:0] irq_status_q;
+  logic [RegBits-1:0] irq_mask_q;
+  logic [7:0] coal_count_q;
+  logic [15:0] coal_timeout_q;
+  logic [31:0] key_timeout_q;
+  logic [31:0] key_dropped_q;
+  logic [31:0] jobs_done_q;
+  logic [31:0] jobs_error_q;
+  logic [31:0] faults_q;
+  logic [31:0] reruns_q;
+  logic [31:0] cycles_q;
+  logic [31:0] busy_q[NUM_CORES];
+  slx_ctx_cfg_t cfg_q[NUM_CTX];
+  logic [NUM_CTX-1:0] abort_q;
+  logic [NUM_CTX-1:0] bad_pointer_q;
+  logic [1:0] dbg_core_q;
+  logic [3:0] dbg_register_q;
+  logic [7:0] dbg_word_q;
+  logic dbg_select_q;  // DBG_SELECT written in the previous cycle
+  logic [NUM_CORES-1:0] dbg_halt_q;
+  logic [NUM_CORES-1:0] dbg_step_q;
+  logic [NUM_CORES-1:0] core_permitted;
+  logic debug_permitted;
+  logic named_permitted;  // core named by a DBG_CTRL write
+  logic sel_permitted;
+  logic sel_halt;
+  logic sel_step;
+  logic sel_halted;
+  logic sel_ready;
+  slx_dbg_rsp_t sel_rsp;
 
-  // The selected core's secret flag joins this term once the debug unit exists.
   assign debug_permitted = debug_en_i && !lock_q && sweep_done_i;
 
   // WRITE CHANNELS
@@ -300,7 +319,9 @@ module slx_regs
         default: write_ok = 1'b0;
       endcase
     end
-    if (wr.debug && !debug_permitted) write_ok = 1'b0;
+    if (wr.debug && !(wr.target == REG_DBG_CTRL ? named_permitted : sel_permitted)) begin
+      write_ok = 1'b0;
+    end
   end
 
   // WRITE CHANNEL REGISTERS
@@ -363,11 +384,12 @@ module slx_regs
       coal_count_q <= 8'd1;
       coal_timeout_q <= '0;
       key_timeout_q <= KeyTimeoutReset;
-      dbg_halt_q <= 1'b0;
       dbg_core_q <= '0;
       dbg_register_q <= '0;
       dbg_word_q <= '0;
+      dbg_select_q <= 1'b0;
     end else begin
+      dbg_select_q <= write_global && wr.target == REG_DBG_SELECT;
       active_q <= 1'b1;
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
       if (write_global) begin
@@ -377,10 +399,7 @@ module slx_regs
           REG_COAL_COUNT: coal_count_q <= w_data_q[7:0];
           REG_COAL_TIMEOUT: coal_timeout_q <= w_data_q[15:0];
           REG_KEY_TIMEOUT: key_timeout_q <= w_data_q;
-          REG_DBG_CTRL: begin
-            dbg_halt_q <= w_data_q[0];
-            dbg_core_q <= w_data_q[5:4];
-          end
+          REG_DBG_CTRL: dbg_core_q <= w_data_q[5:4];
           REG_DBG_SELECT: begin
             dbg_register_q <= w_data_q[3:0];
             dbg_word_q <= w_data_q[15:8];
@@ -399,7 +418,9 @@ module slx_regs
       faults_q <= '0;
       reruns_q <= '0;
       cycles_q <= '0;
+      key_dropped_q <= '0;
     end else begin
+      key_dropped_q <= key_dropped_q + 32'(key_dropped_i);
       jobs_done_q <= jobs_done_q + 32'(count_done_i);
       jobs_error_q <= jobs_error_q + 32'(count_error_i);
       faults_q <= faults_q + 32'(count_fault_i);
@@ -466,6 +487,63 @@ module slx_regs
   assign abort_o = abort_q;
   assign bad_pointer_o = bad_pointer_q;
 
+  // DEBUG WINDOW
+  // A core loses its halt bit and waiting step in the cycle its permission
+  // drops, so a secret job never meets a halted core.
+  assign core_permitted = {NUM_CORES{debug_permitted}} & ~core_secret_i;
+
+  always_comb begin
+    named_permitted = 1'b0;
+    sel_permitted = 1'b0;
+    sel_halt = 1'b0;
+    sel_step = 1'b0;
+    sel_rsp = '0;
+    for (int unsigned k = 0; k < NUM_CORES; k++) begin
+      if (w_data_q[5:4] == 2'(k)) named_permitted = core_permitted[k];
+      if (dbg_core_q == 2'(k)) begin
+        sel_permitted = core_permitted[k];
+        sel_halt = dbg_halt_q[k];
+        sel_step = dbg_step_q[k];
+        sel_rsp = dbg_rsp_i[k];
+      end
+    end
+  end
+
+  assign sel_halted = sel_halt && !sel_step && sel_rsp.halted;
+  assign sel_ready  = sel_halted && sel_rsp.ready && !dbg_select_q;
+
+  for (genvar k = 0; k < NUM_CORES; k++) begin : gen_dbg
+    logic write_here;
+
+    assign write_here = write_global && wr.target == REG_DBG_CTRL && w_data_q[5:4] == 2'(k);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        dbg_halt_q[k] <= 1'b0;
+        dbg_step_q[k] <= 1'b0;
+      end else if (!core_permitted[k]) begin
+        dbg_halt_q[k] <= 1'b0;
+        dbg_step_q[k] <= 1'b0;
+      end else if (write_here) begin
+        dbg_halt_q[k] <= w_data_q[0];
+        dbg_step_q[k] <= w_data_q[0] && ((dbg_step_q[k] && !dbg_rsp_i[k].step_taken) ||
+                                         w_data_q[1]);
+      end else if (dbg_rsp_i[k].step_taken) begin
+        dbg_step_q[k] <= 1'b0;
+      end
+    end
+
+    assign dbg_req_o[k] = '{
+            halt: dbg_halt_q[k],
+            step: dbg_step_q[k],
+            select: dbg_select_q,
+            code: dbg_register_q,
+            word: dbg_word_q
+        };
+  end
+
+  assign core_halted_o = dbg_halt_q;
+
   // READ CHANNEL
   // The address is decoded in the cycle after AR and the data registered a cycle later.
   logic                               ar_held_q;
@@ -481,6 +559,7 @@ module slx_regs
   logic            [     RegBits-1:0] rd_data;
   logic                               rd_ok;
   logic            [   IndexBits-1:0] rd_outstanding;
+  logic                               rd_wait;
 
   assign axil_rsp_o.ar_ready = active_q && !ar_held_q && !r_valid_q;
   assign ar_take = axil_req_i.ar_valid && axil_rsp_o.ar_ready;
@@ -500,6 +579,9 @@ module slx_regs
       if (rd.index == CtxBits'(k)) rd_busy = busy_q[k];
     end
   end
+
+  // A DBG_DATA read waits for the word while the core stays halted.
+  assign rd_wait = rd.target == REG_DBG_DATA && sel_permitted && sel_halted && !sel_ready;
 
   assign rd_outstanding = (rd_status.cq_reserved - rd_status.cq_tail) & index_mask(rd_cfg.cq_log2);
 
@@ -521,6 +603,7 @@ module slx_regs
       REG_COAL_COUNT: rd_data[7:0] = coal_count_q;
       REG_COAL_TIMEOUT: rd_data[15:0] = coal_timeout_q;
       REG_KEY_TIMEOUT: rd_data = key_timeout_q;
+      REG_KEY_DROPPED: rd_data = key_dropped_q;
       REG_JOBS_DONE: rd_data = jobs_done_q;
       REG_JOBS_ERROR: rd_data = jobs_error_q;
       REG_FAULTS: rd_data = faults_q;
@@ -551,18 +634,27 @@ module slx_regs
         rd_data[31:16] = rd_outstanding;
       end
       REG_DBG_CTRL: begin
-        rd_data[0]   = dbg_halt_q;
+        rd_data[0]   = sel_halt;
+        rd_data[1]   = sel_step;
         rd_data[5:4] = dbg_core_q;
       end
-      REG_DBG_STATUS: rd_data[1] = 1'b1;
+      REG_DBG_STATUS: begin
+        rd_data[0]   = sel_halted;
+        rd_data[1]   = 1'b1;
+        rd_data[2]   = sel_ready;
+        rd_data[7:4] = sel_rsp.state;
+      end
       REG_DBG_SELECT: begin
         rd_data[3:0]  = dbg_register_q;
         rd_data[15:8] = dbg_word_q;
       end
-      REG_DBG_DATA: rd_data = '0;
+      REG_DBG_DATA: begin
+        rd_data = sel_rsp.data;
+        rd_ok   = sel_halted && sel_ready;
+      end
       default: rd_ok = 1'b0;
     endcase
-    if (rd.debug && !debug_permitted) rd_ok = 1'b0;
+    if (rd.debug && !sel_permitted) rd_ok = 1'b0;
     if (!rd_ok) rd_data = '0;
   end
 
@@ -575,7 +667,7 @@ module slx_regs
     end else begin
       if (ar_take) begin
         ar_held_q <= 1'b1;
-      end else if (ar_held_q) begin
+      end else if (ar_held_q && !rd_wait) begin
         ar_held_q <= 1'b0;
         r_valid_q <= 1'b1;
         r_data_q  <= rd_data;
@@ -604,7 +696,8 @@ module slx_regs
   // UNUSED
   logic unused_fields;
   assign unused_fields = ^{axil_req_i.aw_addr[1:0], axil_req_i.ar_addr[1:0], wr_cfg.sq_base,
-                           wr_cfg.cq_base, wr_cfg.drain, wr_status.cq_reserved};
+                           wr_cfg.cq_base, wr_cfg.drain, wr_status.cq_reserved,
+                           sel_rsp.step_taken};
 
   // ASSERTIONS
   logic [1+$bits(axi_resp_e)-1:0] b_payload;

@@ -2,6 +2,7 @@
 module slx_top
   import slx_pkg::*;
   import slx_axi_pkg::*;
+  import slx_core_pkg::*;
 #(
     parameter int unsigned W = 1024,
     parameter int unsigned NUM_CORES = 2,
@@ -211,6 +212,11 @@ module slx_top
   logic            [ NUM_CORES-1:0]                  stage_clear_done;
   logic            [ NUM_CORES-1:0]                  core_clear_done;
   logic            [ NUM_CORES-1:0]                  core_busy;
+  logic                                              key_dropped;
+  logic            [ NUM_CORES-1:0]                  core_secret;
+  logic            [ NUM_CORES-1:0]                  core_halted;
+  slx_dbg_req_t    [ NUM_CORES-1:0]                  dbg_req;
+  slx_dbg_rsp_t    [ NUM_CORES-1:0]                  dbg_rsp;
 
   logic                                              notice_valid;
   logic            [           3:0]                  notice_ctx;
@@ -249,6 +255,8 @@ module slx_top
   logic            [ NUM_CORES-1:0]                  res_done_ready;
 
   assign ring_clear_done = 1'b1;
+  assign key_dropped = 1'b0;
+  assign core_secret = '0;
   assign sweep_done = ring_clear_done & cpl_clear_done & (&stage_clear_done) & (&core_clear_done);
 
   // REGISTERS
@@ -275,6 +283,11 @@ module slx_top
       .core_busy_i   (core_busy),
       .sweep_done_i  (sweep_done),
       .debug_en_i    (debug_strap),
+      .key_dropped_i (key_dropped),
+      .core_secret_i (core_secret),
+      .dbg_req_o     (dbg_req),
+      .dbg_rsp_i     (dbg_rsp),
+      .core_halted_o (core_halted),
       .coal_count_o  (coal_count),
       .coal_timeout_o(coal_timeout),
       .key_timeout_o (key_timeout),
@@ -401,7 +414,9 @@ module slx_top
         .res_wr_data_o   (res_wr_data[core]),
         .res_done_valid_o(res_done_valid[core]),
         .res_done_o      (res_done[core]),
-        .res_done_ready_i(res_done_ready[core])
+        .res_done_ready_i(res_done_ready[core]),
+        .dbg_req_i       (dbg_req[core]),
+        .dbg_rsp_o       (dbg_rsp[core])
     );
   end
 
@@ -450,10 +465,11 @@ module slx_top
 
   // UNUSED INPUTS
   // The key inputs, the key timeout and the lock have no reader until the
-  // key and debug units are built.
+  // key unit is built, and the halt bits wait for the ring's secret dispatch.
   logic unused_key;
   assign unused_key = ^{key_req_ready_i, key_in_valid_i, key_in_id_i, key_in_data_i,
-                        key_in_last_i, key_in_error_i, key_out_ready_i, key_timeout, lock};
+                        key_in_last_i, key_in_error_i, key_out_ready_i, key_timeout, lock,
+                        core_halted};
 
   // PARAMETER CHECKS
   if (W < 64 || W > WidthMax || (W % 64) != 0) begin : g_bad_width

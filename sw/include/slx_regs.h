@@ -14,6 +14,7 @@
 #define SLX_COAL_COUNT        0x018u
 #define SLX_COAL_TIMEOUT      0x01Cu
 #define SLX_KEY_TIMEOUT       0x020u
+#define SLX_KEY_DROPPED       0x024u
 #define SLX_JOBS_DONE         0x030u
 #define SLX_JOBS_ERROR        0x034u
 #define SLX_FAULTS            0x038u
@@ -69,6 +70,44 @@ enum slx_ctx_state {
 #define SLX_DBG_STATUS        0x804u
 #define SLX_DBG_SELECT        0x808u
 #define SLX_DBG_DATA          0x80Cu
+
+#define SLX_DBG_HALT          (1u << 0)
+#define SLX_DBG_STEP          (1u << 1)
+#define SLX_DBG_CORE(c)       (((c) & 0x3u) << 4)
+#define SLX_DBG_HALTED        (1u << 0)
+#define SLX_DBG_PERMITTED     (1u << 1)
+#define SLX_DBG_READY         (1u << 2)
+#define SLX_DBG_STATE(v)      (((v) >> 4) & 0xFu)
+#define SLX_DBG_SELECT_VALUE(reg, word) (((reg) & 0xFu) | (((word) & 0xFFu) << 8))
+
+enum slx_dbg_register {
+  SLX_DBG_A = 0,
+  SLX_DBG_B = 1,
+  SLX_DBG_U = 2,
+  SLX_DBG_Y = 3,
+  SLX_DBG_M = 4,
+  SLX_DBG_N = 5,
+  SLX_DBG_DELTA = 6,
+  SLX_DBG_COUNT = 7,
+  SLX_DBG_JOB = 8
+};
+
+enum slx_dbg_state {
+  SLX_SEQ_SWEEP = 0,
+  SLX_SEQ_IDLE = 1,
+  SLX_SEQ_DISPATCH = 2,
+  SLX_SEQ_LOAD = 3,
+  SLX_SEQ_INIT = 4,
+  SLX_SEQ_ITER = 5,
+  SLX_SEQ_POST = 6,
+  SLX_SEQ_SLOT = 7,
+  SLX_SEQ_PASS = 8,
+  SLX_SEQ_FINISH = 9,
+  SLX_SEQ_FAIL = 10,
+  SLX_SEQ_ABORT = 11,
+  SLX_SEQ_RESULT = 12,
+  SLX_SEQ_OTHER = 15
+};
 
 /* DESCRIPTOR */
 enum slx_opcode {

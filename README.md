@@ -42,9 +42,12 @@ the canonical inverse, followed by an in-order completion record.
   writes outstanding. Result data is written and acknowledged before its
   record, and records are posted in submission order per context.
 - Post-reset clearing sweep of the datapath and RAMs before any dispatch.
+- Debug window per core: halt before an update, single step, and readout of
+  a, b, u, y, m, n, delta, the iteration count and the job through a
+  word-serial converter that leaves the state untouched.
 
-The key unit and the debug window are not built yet, and the upset target is
-missed at W = 64. `doc/known_issues.rst` lists everything that is missing or failing.
+The key unit is not built yet, the debug window has no top-level tests yet,
+and the upset target is missed at W = 64. `doc/known_issues.rst` lists everything that is missing or failing.
 
 ## Layout
 
