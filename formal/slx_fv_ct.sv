@@ -93,7 +93,9 @@ module slx_fv_ct
         .res_wr_data_o   (res_wr_data[c]),
         .res_done_valid_o(res_done_valid[c]),
         .res_done_o      (res_done[c]),
-        .res_done_ready_i(1'b1)
+        .res_done_ready_i(1'b1),
+        .dbg_req_i       ('0),
+        .dbg_rsp_o       ()
     );
   end
 

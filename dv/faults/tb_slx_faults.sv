@@ -112,7 +112,9 @@ module tb_slx_faults
       .res_wr_data_o(res_wr_data),
       .res_done_valid_o(res_done_valid),
       .res_done_o(res_done),
-      .res_done_ready_i(1'b1)
+      .res_done_ready_i(1'b1),
+      .dbg_req_i('0),
+      .dbg_rsp_o()
   );
 
   // REGISTER TABLE
