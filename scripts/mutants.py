@@ -344,6 +344,28 @@ def run(args):
     return 1 if failed else 0
 
 
+# RELOCATE
+def relocate(args):
+    """Moves each row to the nearest line that still holds its old text."""
+    rows = read_table()
+    for row in rows:
+        path = ROOT / row["file"]
+        if not path.exists():
+            print(f"{row['id']}: {row['file']} is gone")
+            continue
+        lines = path.read_text().splitlines()
+        places = [n + 1 for n, text in enumerate(lines) if row["old"] in text]
+        if not places:
+            print(f"{row['id']}: old text is gone from {row['file']}")
+            continue
+        line = min(places, key=lambda n: abs(n - int(row["line"])))
+        if line != int(row["line"]):
+            print(f"{row['id']}: {row['file']} line {row['line']} -> {line}")
+            row["line"] = str(line)
+    write_table(rows)
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="One-line RTL mutants, drawn once and run against their tests.")
     sub = parser.add_subparsers(dest="command", required=True)
@@ -355,6 +377,7 @@ def main():
                         help="draw only from these units (still split by role)")
     p_draw.add_argument("--test", action="append", default=[], metavar="UNIT=CHECK",
                         help="check for a unit instead of the one in TESTS")
+    sub.add_parser("relocate", help="move rows to the lines that now hold their old text")
     p_run = sub.add_parser("run", help="apply each mutant to a copy and run its test")
     p_run.add_argument("select", nargs="*", help="row ids or unit names, all rows if none")
     p_run.add_argument("--jobs", type=int, default=4)
@@ -363,6 +386,8 @@ def main():
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "relocate":
+        return relocate(args)
     return run(args)
 
 
