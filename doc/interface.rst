@@ -107,22 +107,95 @@ key_out_last_o         out  1      Final word of the packet
 key_out_status_o       out  8      Job status, the same on every word
 =====================  ===  =====  ============================================
 
-- One request is sent per secret job. It asks for ``2*ceil(w/64)`` words,
-  first ``a0`` from word 0 upward, then ``b0``. The key manager answers with
-  exactly that many words carrying the request's ID, with ``last`` on the
-  final one. Words of different requests may interleave.
-- A request ends with KEY_ERROR when a word has ``error`` set, when ``last``
-  comes early or is missing on the final word, or when the request is open
-  longer than ``KEY_TIMEOUT`` cycles. Words that arrive later with that ID
-  are accepted and dropped. A word whose ID is not open is accepted and
-  dropped. Only the job that owns the ID is affected.
-- Abort ends an open request the same way as a timeout, with status ABORTED.
-- Every accepted request gets exactly one result packet with its ID. A job
-  that ends DONE returns its result fields as 64-bit words in the memory
-  layout below. A constant-time job always returns the full length, with
-  zero data when the job failed. A fast job that fails returns one word of
-  zero data. ``key_out_status_o`` carries the status.
-- An ID is reused only after its result packet has been sent.
+Normal operation
+^^^^^^^^^^^^^^^^
+
+The engine sends one request for every secret job that reaches a staging
+slot. Several requests can be open at once, at most one per staging slot,
+that is ``2*NUM_CORES``. The key manager answers each request with exactly
+``2*ceil(w/64)`` words carrying the request's ID, first ``a0`` from word 0
+upward, then ``b0``, with ``last`` on the final word only. Words of different
+requests may interleave in any order. The engine accepts one operand word per
+cycle and sends one result word per cycle.
+
+- An ID is taken from the free IDs when the request is issued, and it
+  returns to them when the request's result packet has been sent. An ID is
+  therefore never reused while a word or a result of its request can still
+  be in flight.
+- Every request that the key manager accepted gets exactly one result packet
+  with its ID. A packet is sent when the job's result leaves its result slot.
+  Packets of different requests go out in the order their jobs finish, which
+  need not be the order of the requests.
+- A job that ends with DONE or NOT_INVERTIBLE returns its result fields as
+  64-bit words in the memory layout below, ``F/8`` words per field. Every
+  other outcome sends a status-only packet. It is one word of zero data for a
+  fast job, and for a constant-time job it has the full length of a DONE
+  result with zero data. ``key_out_status_o`` carries the job status, the same
+  on every word of the packet, including ZERO_OPERAND, RANGE_ERROR and
+  NOT_INVERTIBLE.
+
+=========================  =====================  ==============================
+Outcome                    Packet length (words)  Data
+=========================  =====================  ==============================
+DONE, NOT_INVERTIBLE       ``k*F/8``              Result fields
+Any other status, fast     1                      Zero
+Any other status, ct       ``k*F/8``              Zero
+=========================  =====================  ==============================
+
+``k`` is 3 for XGCD and 1 for INV.
+
+Errors, timeout and abort
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+- A request ends with KEY_ERROR when one of its words has ``error`` set, when
+  ``last`` is set on a word before the final one, when the final word lacks
+  ``last``, or when ``KEY_TIMEOUT`` cycles pass after ``key_req_valid_o``
+  rose without its final word having arrived. Only the job that owns the ID
+  is affected.
+- An abort of the owning context ends an open request at once, and the job
+  ends as ABORTED within the abort bound whether or not the key manager
+  answers.
+- A request that has ended is closed. Words that arrive later with its ID
+  are accepted and dropped, as is every word whose ID belongs to no open
+  request. Each dropped word increments KEY_DROPPED (offset 0x024, RO,
+  wraps at 2^32).
+- A request that ends by abort or timeout while ``key_req_valid_o`` is still
+  high and not yet accepted is withdrawn: ``key_req_valid_o`` falls without
+  ``key_req_ready_i``. A withdrawn request was never sent and gets no result
+  packet. This is the only case in which a valid output of the engine falls
+  before its ready.
+- KEY_ERROR and ABORTED jobs do not run. A constant-time guarantee is stated
+  only for jobs that see neither.
+
+Secret records
+^^^^^^^^^^^^^^
+
+A secret job's record is posted in order with the other records of its
+context. Its status is DONE, KEY_ERROR, ABORTED or FAULT, and its iteration
+count is zero. No operand word, intermediate value or result word of a secret
+job is ever seen on the AXI master or read through the register port.
+
+Zeroization
+^^^^^^^^^^^
+
+Every unit that held a secret job's values clears them after the job,
+however it ended. The next job that would use that storage waits for the
+clearing.
+
+=============================  ====================================  =========================
+Storage                        Starts                                Cycles
+=============================  ====================================  =========================
+Staging slot                   The cycle after the core releases it  ``ceil(W/128) + 1``
+Result slot                    The cycle after its last word is read ``3*ceil((W+2)/128) + 1``
+                               out for the key port
+Core registers, CPA, checker   Before the core hands its result on   ``Z_core``
+=============================  ====================================  =========================
+
+A staging slot takes no new job and a result slot takes no new result until
+their clearing ends. The record of a secret job is posted after its result
+slot is cleared. Because all three counts depend only on W, a constant-time
+secret job keeps a cycle count that depends only on opcode, declared width
+and the timing of the key manager.
 
 Reset
 -----
