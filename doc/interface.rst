@@ -182,14 +182,14 @@ Every unit that held a secret job's values clears them after the job,
 however it ended. The next job that would use that storage waits for the
 clearing.
 
-=============================  ====================================  =========================
-Storage                        Starts                                Cycles
-=============================  ====================================  =========================
-Staging slot                   The cycle after the core releases it  ``ceil(W/128) + 1``
-Result slot                    The cycle after its last word is read ``3*ceil((W+2)/128) + 1``
+=============================  ========================================  =========================
+Storage                        Starts                                    Cycles
+=============================  ========================================  =========================
+Staging slot                   The cycle after the core releases it      ``ceil(W/128) + 1``
+Result slot                    The cycle after its last word is read     ``3*ceil((W+2)/128) + 1``
                                out for the key port
-Core registers, CPA, checker   Before the core hands its result on   ``Z_core``
-=============================  ====================================  =========================
+Core registers, CPA, checker   Before the core hands its result on       ``Z_core``
+=============================  ========================================  =========================
 
 A staging slot takes no new job and a result slot takes no new result until
 their clearing ends. The record of a secret job is posted after its result
