@@ -643,7 +643,7 @@ module tb_slx_core
   } dbg_phase_e;
 
   localparam int unsigned DbgWords = (W + 5 + 31) / 32 + 1;  // words of a pair, with a sign word
-  localparam int unsigned DbgReads = 6 * DbgWords + 5;
+  localparam int unsigned DbgReads = 6 * DbgWords + 6;
   localparam int unsigned DbgWaitLimit = 400;
 
   dbg_phase_e dbg_phase;
@@ -653,7 +653,7 @@ module tb_slx_core
   bit dbg_count_known;
   logic [31:0] dbg_count_expected;
   logic [31:0] dbg_words[6][DbgWords];
-  logic [31:0] dbg_extra[5];  // a word 255, delta words 0 and 1, count, job
+  logic [31:0] dbg_extra[6];  // a word 255, delta words 0 and 1, count, job, reserved code
   int unsigned halts_done;
   int unsigned steps_done;
   int unsigned reads_done;
@@ -681,8 +681,12 @@ module tb_slx_core
           code = 7;
           word = 0;
         end
-        default: begin
+        4: begin
           code = 8;
+          word = 0;
+        end
+        default: begin
+          code = 9 + index % 7;
           word = 0;
         end
       endcase
@@ -718,6 +722,7 @@ module tb_slx_core
       protocol_error($sformatf("line %0d: count %0d after a step, expected %0d",
                                taken.line_number, dbg_extra[3], dbg_count_expected));
     if (dbg_extra[4] != job_word) protocol_error("job readout differs from the staged job");
+    if (dbg_extra[5] != 0) protocol_error("a reserved register code reads other than zero");
   endfunction
 
   function automatic void dbg_select(input int unsigned index);
