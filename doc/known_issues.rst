@@ -125,9 +125,6 @@ Weaknesses and open points
   the number of lag updates, which gives a different but valid Bezout pair
   that the checker does not report. ``make faults`` and ``make synth`` have
   not been rerun with them.
-- The debug readout of a core is checked in the core runs against both
-  Bezout identities in exact arithmetic and the step count, not against the
-  model's per-update trace, which the model does not write yet.
 
 - The constant-time bound N_ct(w) = floor(1.75*w) is met exactly by the worst
   case at several small widths (w = 3, 4, 5, 6, 7, 9, 10, 11), so it has no

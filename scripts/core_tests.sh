@@ -53,10 +53,17 @@ export -f run
       echo "$w $set resets +RESETS=4 +MAX=2000"
       echo "$w $set rerun +UPSET=1 +MAX=200"
       echo "$w $set fault +UPSET=2 +MAX=200"
-      echo "$w $set halt +HALT=40 +ABORT=1 +MAX=100 +WDOG=400000"
+      echo "$w $set halt +HALT=40 +ABORT=1 +MAX=100 +WDOG=400000 +TRACE=$vec/${set}_trace.txt"
     done
   done
 } >build/coretb/runs.txt
+
+# model traces for the halt runs, which read the first 100 jobs of a set
+awk '$3 == "halt" && $2 !~ /exhaustive/ {print $1, $2}' build/coretb/runs.txt | sort -u |
+  while read -r w set; do
+    scripts/run_check.sh core_trace_$set python3 dv/model/gen_trace.py "$vec/$set.txt" \
+      "$vec/${set}_trace.txt" --width "$w" --max 100
+  done
 xargs -P "$jobs" -L 1 bash -c 'scripts/run_check.sh core_${1}_$2 bash -c "run $0 $1 $2 ${*:3}"' \
   <build/coretb/runs.txt
 

@@ -155,6 +155,7 @@ module tb_slx_core
   int unsigned watchdog_limit;
   int unsigned upset_runs;  // runs of each job whose u gets a flipped bit
   int unsigned halt_rate;  // a halt about once in this many job cycles, 0 for none
+  string trace_path;  // model trace of the readouts, keyed by vector line and count
 
   // RANDOM NUMBERS
   int unsigned random_state;
@@ -700,6 +701,52 @@ module tb_slx_core
     return value;
   endfunction
 
+  string trace[string];
+  int unsigned traced;  // readouts compared with the trace
+
+  function automatic void load_trace();
+    int file = $fopen(trace_path, "r");
+    string text;
+    int unsigned line, count, split;
+    if (file == 0) $fatal(1, "cannot open trace file '%s' (+TRACE=file)", trace_path);
+    while ($fgets(text, file) != 0) begin
+      if ($sscanf(text, "%d %d", line, count) != 2) continue;
+      split = 0;
+      for (int spaces = 0; split < text.len() && spaces < 2; split++) begin
+        if (text[split] == " ") spaces++;
+      end
+      trace[$sformatf("%0d %0d", line, count)] = text.substr(split, text.len() - 2);
+    end
+    $fclose(file);
+    $display("trace: %0d states from %s", trace.num(), trace_path);
+  endfunction
+
+  function automatic void dbg_check_trace(input signed_t a, input signed_t b, input signed_t u,
+                                          input signed_t y, input signed_t m, input signed_t n);
+    localparam int unsigned Bits = 32 * DbgWords;
+    string key = $sformatf("%0d %0d", taken.line_number, dbg_extra[3]);
+    string seen = $sformatf(
+        "%h %h %h %h %h %h %h",
+        a[Bits-1:0],
+        b[Bits-1:0],
+        u[Bits-1:0],
+        y[Bits-1:0],
+        m[Bits-1:0],
+        n[Bits-1:0],
+        dbg_extra[1]
+    );
+    if (!trace.exists(key)) begin
+      protocol_error($sformatf("line %0d: no model state for count %0d", taken.line_number,
+                               dbg_extra[3]));
+    end else if (trace[key] != seen) begin
+      protocol_error($sformatf("line %0d count %0d: readout differs from the model",
+                               taken.line_number, dbg_extra[3]));
+      $display("  model:   %s", trace[key]);
+      $display("  readout: %s", seen);
+    end
+    traced++;
+  endfunction
+
   function automatic void dbg_check_state();
     signed_t a = dbg_value(0), b = dbg_value(1), u = dbg_value(2);
     signed_t y = dbg_value(3), m = dbg_value(4), n = dbg_value(5);
@@ -723,6 +770,7 @@ module tb_slx_core
                                taken.line_number, dbg_extra[3], dbg_count_expected));
     if (dbg_extra[4] != job_word) protocol_error("job readout differs from the staged job");
     if (dbg_extra[5] != 0) protocol_error("a reserved register code reads other than zero");
+    if (trace_path != "") dbg_check_trace(a, b, u, y, m, n);
   endfunction
 
   function automatic void dbg_select(input int unsigned index);
@@ -1076,6 +1124,7 @@ module tb_slx_core
     if (!$value$plusargs("WDOG=%d", watchdog_limit)) watchdog_limit = 2000 + 8 * W;
     if (!$value$plusargs("UPSET=%d", upset_runs)) upset_runs = 0;
     if (!$value$plusargs("HALT=%d", halt_rate)) halt_rate = 0;
+    if (!$value$plusargs("TRACE=%s", trace_path)) trace_path = "";
     if (halt_rate != 0 && ct_check != 0) $fatal(1, "+HALT changes the constant-time count");
     if (upset_runs > 2) $fatal(1, "+UPSET must be 0, 1 or 2");
     if (fixed_latency > 4) $fatal(1, "+LAT must be 0 (random) or 1 to 4");
@@ -1092,6 +1141,7 @@ module tb_slx_core
     passed = 0;
     failed = 0;
     halts_done = 0;
+    traced = 0;
     steps_done = 0;
     reads_done = 0;
     cycle = 0;
@@ -1116,6 +1166,7 @@ module tb_slx_core
       fast_jobs[op] = 0;
     end
 
+    if (trace_path != "") load_trace();
     vector_file = $fopen(vector_path, "r");
     if (vector_file == 0) $fatal(1, "cannot open vector file '%s' (+VEC=file)", vector_path);
     $display("tb_slx_core W=%0d NUM_CTX=%0d: %s, seed %0d", W, NUM_CTX, vector_path, seed);
@@ -1159,8 +1210,8 @@ module tb_slx_core
     if (ct_check != 0 && ct_jobs.num() == 0) protocol_error("constant-time check found no ct job");
     if (upset_runs != 0 && upsets_applied == 0) protocol_error("upset test applied no upset");
     if (halt_rate != 0) begin
-      $display("debug: %0d halts, %0d steps, %0d state readouts", halts_done, steps_done,
-               reads_done);
+      $display("debug: %0d halts, %0d steps, %0d state readouts, %0d compared with the trace",
+               halts_done, steps_done, reads_done, traced);
       if (halts_done == 0 || steps_done == 0) protocol_error("debug test halted or stepped no job");
     end
     if (ct_check != 0) begin
