@@ -96,14 +96,18 @@ after the reduction that must cause a flagged rerun (one upset) or FAULT
 corner set and 20 constant-time random pairs run.
 
 The halt runs (``core_*_halt``) halt the core at random points of about one
-job cycle in 40 (one in 16 for a sixteenth of the W = 8 pairs), with aborts
-mixed in at W = 16 to 256. At every halt they read all words of a, b, u, y,
-m and n, word 255 of a, delta, the count and the job, and check both Bezout
-identities in exact integers, the sign words and the job fields. Three
-halts in four end in a step, after which the count must be one higher. The
-job's result and iteration count are then compared with the vector file as
-for any other run, which checks that a halted job ends as an undisturbed
-one. ``unit_red_loop`` runs
+job cycle in 40, with aborts mixed in, on the first 100 jobs of each set at
+W = 8 to 256. At every halt they read all words of a, b, u, y, m and n, word
+255 of a, delta, the count, the job and a reserved code. They check both
+Bezout identities in exact integers, the sign words and the job fields, and
+compare the values, delta and count bit-exactly with the model's per-update
+trace (``dv/model/gen_trace.py``). Three halts in four end in a step, after
+which the count must be one higher. The job's result and iteration count
+are then compared with the vector file as for any other run, which checks
+that a halted job ends as an undisturbed one. A sixteenth of the W = 8 pairs
+is also halted about once in 16 cycles, without the trace.
+
+``unit_red_loop`` runs
 every W = 8 pair through ``slx_red`` and ``slx_ctl`` with the proof
 properties bound in as concurrent assertions. The ring, DMA, completion,
 staging and FIFO units have their own testbenches under ``dv/unit``.
