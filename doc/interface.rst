@@ -356,7 +356,7 @@ STATUS.debug (0x00C bit 1) shows the first three terms only.
   SLVERR and changes nothing when that core is at or above NUM_CORES or debug
   is not permitted for it.
 - When debug stops being permitted for a core, its halt bit and any step
-  waiting for it are cleared in the same cycle, and the core resumes.
+  waiting for it are cleared in the next cycle, and the core resumes.
 
 Halt and step
 ^^^^^^^^^^^^^
