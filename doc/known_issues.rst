@@ -123,8 +123,11 @@ Weaknesses and open points
   flag) and a mux level on the path from the zero flag to the next select.
   An upset of these flops in the cycle that the zero is reached changes
   the number of lag updates, which gives a different but valid Bezout pair
-  that the checker does not report. ``make faults`` and ``make synth`` have
-  not been rerun with them.
+  that the checker does not report. The termination and zero-detect proofs
+  pass with them (``scripts/formal.sh termination zero``), but ``make
+  faults`` and ``make synth`` have not been rerun, so neither the upset
+  figures nor the timing and area of the debug readout (``slx_dbg``) at
+  W = 1,024 are measured.
 
 - The constant-time bound N_ct(w) = floor(1.75*w) is met exactly by the worst
   case at several small widths (w = 3, 4, 5, 6, 7, 9, 10, 11), so it has no
