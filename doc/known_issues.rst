@@ -125,9 +125,11 @@ Weaknesses and open points
   the number of lag updates, which gives a different but valid Bezout pair
   that the checker does not report. The termination and zero-detect proofs
   pass with them (``scripts/formal.sh termination zero``), but ``make
-  faults`` and ``make synth`` have not been rerun, so neither the upset
-  figures nor the timing and area of the debug readout (``slx_dbg``) at
-  W = 1,024 are measured.
+  faults`` and ``make synth`` have not been rerun. The debug readout
+  (``slx_dbg``) alone at W = 1,024 synthesizes to 10,346 cells with a worst
+  slack of +622 ps before placement (``syn/synth.sh slx_dbg rtl/common.f
+  rtl/core.f W=1024``). The load it adds to the state flops inside
+  ``slx_core`` has not been timed.
 
 - The constant-time bound N_ct(w) = floor(1.75*w) is met exactly by the worst
   case at several small widths (w = 3, 4, 5, 6, 7, 9, 10, 11), so it has no
