@@ -488,8 +488,8 @@ module slx_regs
   assign bad_pointer_o = bad_pointer_q;
 
   // DEBUG WINDOW
-  // A core loses its halt bit and waiting step in the cycle its permission
-  // drops, so a secret job never meets a halted core.
+  // A core loses its halt bit and waiting step one cycle after its permission
+  // drops, so a core that takes a secret job always runs it.
   assign core_permitted = {NUM_CORES{debug_permitted}} & ~core_secret_i;
 
   always_comb begin
