@@ -16,6 +16,7 @@ module tb_slx_core
   localparam int unsigned ResetCycles = 4;
   localparam int unsigned SweepLimit = 4096;
   localparam int unsigned AbortBound = 8;  // cycles from abort to a stopped job
+  localparam int unsigned ZeroizeCycles = slx_core_pkg::slx_zeroize_cycles(W);
   localparam int unsigned ProtocolErrorLimit = 100;  // ends the run
   localparam int unsigned ShardBlock = 64;  // job lines
 
@@ -76,6 +77,7 @@ module tb_slx_core
     string notes;
     int unsigned upsets;  // runs of this job given an upset
     int unsigned upsets_done;
+    bit zeroize_failed;
   endclass
   /* verilator lint_on DECLFILENAME */
 
@@ -89,6 +91,7 @@ module tb_slx_core
   // DEVICE UNDER TEST
   logic clear_done;
   logic busy;
+  logic secret;
   logic [NUM_CTX-1:0] abort;
   logic job_valid;
   slx_staged_t job;
@@ -115,6 +118,7 @@ module tb_slx_core
       .rst_ni(rst_n),
       .clear_done_o(clear_done),
       .busy_o(busy),
+      .secret_o(secret),
       .abort_i(abort),
       .job_valid_i(job_valid),
       .job_i(job),
@@ -149,6 +153,7 @@ module tb_slx_core
   int unsigned show_limit;
   int unsigned watchdog_limit;
   int unsigned upset_runs;  // runs of each job whose u gets a flipped bit
+  int unsigned secret_jobs;  // every job is secret
 
   // RANDOM NUMBERS
   int unsigned random_state;
@@ -252,7 +257,7 @@ module tb_slx_core
     c.staged.job.seq = IndexBits'(next_random());
     c.staged.job.opcode = slx_opcode_e'(c.opcode);
     c.staged.job.ct = c.ct[0];
-    c.staged.job.secret = 1'b0;
+    c.staged.job.secret = secret_jobs != 0;
     c.staged.job.irq = 1'(next_random());
     c.staged.job.width = WidthBits'(c.width);
     c.staged.job.key_handle = next_random();
@@ -446,7 +451,7 @@ module tb_slx_core
     signed_t expected_field[3];
     signed_t a = signed_t'({1'b0, c.a});
     signed_t b = signed_t'({1'b0, c.b});
-    int unsigned key = c.opcode * 65536 + c.width;
+    int unsigned key = 32'(c.staged.job.secret) * 32'h10_0000 + c.opcode * 65536 + c.width;
     longint unsigned cycles = cycle - c.take_cycle;
 
     expected_field[0] = (c.opcode == OpInv) ? c.inv : c.g;
@@ -465,7 +470,10 @@ module tb_slx_core
     if (result.write_data != c.expected_write) problems = {problems, " write_data;"};
 
     // vector comparison
-    if (check_values && result.iterations != c.iterations) problems = {problems, " iterations;"};
+    if (c.staged.job.secret && result.iterations != 0)
+      problems = {problems, " secret job with an iteration count;"};
+    if (check_values && !c.staged.job.secret && result.iterations != c.iterations)
+      problems = {problems, " iterations;"};
     if (check_values && c.expected_write) begin
       for (int unsigned f = 0; f < fields; f++) begin
         if (!field_complete(f, words))
@@ -548,6 +556,85 @@ module tb_slx_core
     $display("  expected: %s", expected);
     $display("  seen:     %s", seen);
     $display("  %s", problems);
+  endfunction
+
+  // ZEROIZATION
+  // Lists the core registers that still hold data when a secret job's
+  // result is first offered.
+  function automatic string zeroize_problems();
+    string found = "";
+    if (u_core.u_red.a0_q != '0 || u_core.u_red.b0_q != '0) found = {found, " a0/b0"};
+    if (u_core.u_red.a3_q != '0 || u_core.u_red.b3_q != '0) found = {found, " 3a0/3b0"};
+    if (u_core.u_red.ab_sum_q != '0 || u_core.u_red.ab_carry_q != '0) found = {found, " a/b"};
+    if (u_core.u_red.gen_bezout[0].u_var.sum_q != '0 ||
+        u_core.u_red.gen_bezout[0].u_var.carry_q != '0)
+      found = {found, " u"};
+    if (u_core.u_red.gen_bezout[1].u_var.sum_q != '0 ||
+        u_core.u_red.gen_bezout[1].u_var.carry_q != '0)
+      found = {found, " y"};
+    if (u_core.u_red.gen_bezout[2].u_var.sum_q != '0 ||
+        u_core.u_red.gen_bezout[2].u_var.carry_q != '0)
+      found = {found, " m"};
+    if (u_core.u_red.gen_bezout[3].u_var.sum_q != '0 ||
+        u_core.u_red.gen_bezout[3].u_var.carry_q != '0)
+      found = {found, " n"};
+    if (u_core.u_red.zero_q != '0) found = {found, " zero flags"};
+    if (u_core.u_ctl.delta_q != '0 || u_core.u_ctl.zero_seen_q) found = {found, " delta"};
+    if (u_core.u_ctl.kb0_q != '0 || u_core.u_ctl.neg_vb0_q != '0) found = {found, " k tables"};
+    if (u_core.u_cpa.previous_a_q != '0 || u_core.u_cpa.previous_b_q != '0 ||
+        u_core.u_cpa.out_a_q != '0 || u_core.u_cpa.out_b_q != '0)
+      found = {found, " cpa output"};
+    if (u_core.u_cpa.load_top_a_q || u_core.u_cpa.load_top_b_q || u_core.u_cpa.modulus_top_q ||
+        u_core.u_cpa.sign_a_q || u_core.u_cpa.sign_b_q || u_core.u_cpa.unit_one_q ||
+        u_core.u_cpa.unit_minus_q)
+      found = {found, " cpa flags"};
+    if (u_core.u_cpa.bit_shift_q != '0 || u_core.u_cpa.negate_q || u_core.u_cpa.minus_a_q ||
+        u_core.u_cpa.double_b_q || u_core.u_cpa.modulus_a_q)
+      found = {found, " cpa pass setup"};
+    foreach (u_core.u_cpa.u_buffer.storage_q[e])
+    if (u_core.u_cpa.u_buffer.storage_q[e] != '0) begin
+      found = {found, $sformatf(" buffer[%0d]", e)};
+      break;
+    end
+    if (u_core.u_cpa.u_lane_a.saved_q != '0 || u_core.u_cpa.u_lane_a.pair_sum_q != '0 ||
+        u_core.u_cpa.u_lane_a.pair_carry_q != '0 || u_core.u_cpa.u_lane_a.low0_q != '0 ||
+        u_core.u_cpa.u_lane_a.low1_q != '0 || u_core.u_cpa.u_lane_a.high0_q != '0 ||
+        u_core.u_cpa.u_lane_a.high1_q != '0 || u_core.u_cpa.u_lane_a.carry_q ||
+        u_core.u_cpa.u_lane_a.word_q != '0 || u_core.u_cpa.u_lane_a.cin0_q ||
+        u_core.u_cpa.u_lane_a.cin1_q)
+      found = {found, " lane A"};
+    if (u_core.u_cpa.u_lane_b.saved_q != '0 || u_core.u_cpa.u_lane_b.pair_sum_q != '0 ||
+        u_core.u_cpa.u_lane_b.pair_carry_q != '0 || u_core.u_cpa.u_lane_b.low0_q != '0 ||
+        u_core.u_cpa.u_lane_b.low1_q != '0 || u_core.u_cpa.u_lane_b.high0_q != '0 ||
+        u_core.u_cpa.u_lane_b.high1_q != '0 || u_core.u_cpa.u_lane_b.carry_q ||
+        u_core.u_cpa.u_lane_b.word_q != '0 || u_core.u_cpa.u_lane_b.cin0_q ||
+        u_core.u_cpa.u_lane_b.cin1_q)
+      found = {found, " lane B"};
+    if (u_core.u_chk.res_sum_q != '0 || u_core.u_chk.res_carry_q != '0)
+      found = {found, " residues"};
+    if (u_core.u_chk.port_sum_q != '0 || u_core.u_chk.port_carry_q != '0 ||
+        u_core.u_chk.written_q != '0)
+      found = {found, " port residues"};
+    if (u_core.u_chk.low0_q != '0 || u_core.u_chk.low1_q != '0 || u_core.u_chk.high0_q != '0 ||
+        u_core.u_chk.high1_q != '0 || u_core.u_chk.resolved_q != '0)
+      found = {found, " resolver"};
+    if (u_core.u_chk.binary_q != '0 || u_core.u_chk.digits_u_q != '0 ||
+        u_core.u_chk.digits_m_q != '0 || u_core.u_chk.times_a0_q != '0 ||
+        u_core.u_chk.times_b0_q != '0 || u_core.u_chk.product_sum_q != '0 ||
+        u_core.u_chk.product_carry_q != '0)
+      found = {found, " product"};
+    if (u_core.u_chk.exponent_q != '0 || u_core.u_chk.sign_q) found = {found, " checker flags"};
+    if (u_core.u_seq.job_q.power != '0 || u_core.u_seq.job_q.swap ||
+        u_core.u_seq.job_q.bitlen_a != '0 || u_core.u_seq.job_q.bitlen_b != '0)
+      found = {found, " stage facts"};
+    if (u_core.u_seq.sign_r_q || u_core.u_seq.invertible_q || u_core.u_seq.sign_c_q ||
+        u_core.u_seq.source_q != '0 || u_core.u_seq.k_q != '0)
+      found = {found, " sequencer signs"};
+    if (u_core.u_seq.count1_q != '0 || u_core.u_seq.count2_q != '0 ||
+        u_core.u_seq.iter1_q != '0 || u_core.u_seq.iter2_q != '0 || u_core.u_seq.zero1_q ||
+        u_core.u_seq.zero2_q)
+      found = {found, " counts"};
+    return found;
   endfunction
 
   // STAGE AND RESULT MODELS
@@ -665,6 +752,8 @@ module tb_slx_core
       // SWEEP
       if (!swept) begin
         if (clear_done) begin
+          automatic string left = zeroize_problems();
+          if (left != "") protocol_error($sformatf("data left after the sweep in:%s", left));
           swept = 1'b1;
           last_progress = cycle;
           if (resets_done == 0) $display("clear_done after %0d cycles", cycle - sweep_start);
@@ -757,6 +846,30 @@ module tb_slx_core
         end
       end
 
+      // SECRET STATE
+      begin
+        automatic
+        bit
+        secret_in_core = busy && in_flight.size() > 0 && in_flight[0].staged.job.secret;
+        if (secret != secret_in_core)
+          protocol_error($sformatf(
+                         "secret_o is %0d with %0s job in the core",
+                         secret,
+                         secret_in_core ? "a secret" : "no secret"
+                         ));
+        // checked as the handoff is first offered, because the zero flags of
+        // the cleared state rise again while it waits
+        if (res_done_valid && !done_waiting && secret_in_core) begin
+          automatic string left = zeroize_problems();
+          if (left != "" && !in_flight[0].zeroize_failed) begin
+            in_flight[0].zeroize_failed = 1'b1;
+            protocol_error(
+                $sformatf(
+                "secret job line %0d handed over with data in:%s", in_flight[0].line_number, left));
+          end
+        end
+      end
+
       // RESULT DONE
       if (done_waiting && (!res_done_valid || res_done != done_held))
         protocol_error("res_done_valid dropped or payload changed before res_done_ready");
@@ -782,8 +895,9 @@ module tb_slx_core
       if (abort_case != null && abort_pending && cycle == abort_cycle) begin
         abort <= '0;
         abort[abort_target] <= 1'b1;
-        abort_raised   = 1'b1;
-        abort_deadline = cycle + 1 + 64'(AbortBound);
+        abort_raised = 1'b1;
+        abort_deadline = cycle + 1 + 64'(AbortBound) +
+            (abort_case.staged.job.secret ? 64'(ZeroizeCycles) : 64'd0);
       end
       if (abort_case != null && abort_raised && abort_own && !abort_case.abort_late &&
           !res_done_valid && cycle >= abort_deadline)
@@ -856,9 +970,28 @@ module tb_slx_core
   function automatic void report();
     $display("%0d cycles, core busy in %0d", cycle, busy_cycles);
     foreach (ct_cycles[key]) begin
-      $display("ct %s w=%0d: %0d jobs, %0d cycles from take to res_done, %0d operand errors",
-               opcode_name(key / 65536), key % 65536, ct_jobs[key], ct_cycles[key],
-               ct_operand_errors[key]);
+      if (key >= 32'h10_0000)
+        $display(
+            "ct secret %s w=%0d: %0d jobs, %0d cycles from take to res_done, %0d operand errors",
+            opcode_name(
+                key / 65536 % 16
+            ),
+            key % 65536,
+            ct_jobs[key],
+            ct_cycles[key],
+            ct_operand_errors[key]
+        );
+      else
+        $display(
+            "ct %s w=%0d: %0d jobs, %0d cycles from take to res_done, %0d operand errors",
+            opcode_name(
+                key / 65536
+            ),
+            key % 65536,
+            ct_jobs[key],
+            ct_cycles[key],
+            ct_operand_errors[key]
+        );
     end
     for (int unsigned op = OpXgcd; op <= OpInv; op++) begin
       if (fast_jobs[op] == 0) continue;
@@ -885,6 +1018,7 @@ module tb_slx_core
     if (!$value$plusargs("SHOW=%d", show_limit)) show_limit = 5;
     if (!$value$plusargs("WDOG=%d", watchdog_limit)) watchdog_limit = 2000 + 8 * W;
     if (!$value$plusargs("UPSET=%d", upset_runs)) upset_runs = 0;
+    if (!$value$plusargs("SECRET=%d", secret_jobs)) secret_jobs = 0;
     if (upset_runs > 2) $fatal(1, "+UPSET must be 0, 1 or 2");
     if (fixed_latency > 4) $fatal(1, "+LAT must be 0 (random) or 1 to 4");
 
@@ -924,8 +1058,8 @@ module tb_slx_core
     vector_file = $fopen(vector_path, "r");
     if (vector_file == 0) $fatal(1, "cannot open vector file '%s' (+VEC=file)", vector_path);
     $display("tb_slx_core W=%0d NUM_CTX=%0d: %s, seed %0d", W, NUM_CTX, vector_path, seed);
-    $display("backpressure %0d, latency %0d, abort %0d, ct check %0d, resets %0d", backpressure,
-             fixed_latency, abort_test, ct_check, resets);
+    $display("backpressure %0d, latency %0d, abort %0d, ct check %0d, resets %0d, secret %0d",
+             backpressure, fixed_latency, abort_test, ct_check, resets, secret_jobs);
 
     // Drop reset before the first edge, so that no model sees the random
     // power-up state.

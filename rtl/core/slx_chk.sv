@@ -1,12 +1,18 @@
-// Residue checker of the Bezout identity and of the inverse, modulo 2^61 - 1.
+// Residue checker of the Bezout identity, the inverse and the written result, modulo 2^61 - 1.
 `include "slx_assert.svh"
 
 module slx_chk
   import slx_core_pkg::*;
-(
+#(
+    parameter  int unsigned W  = 64,
+    localparam int unsigned FW = slx_field_words(W),
+    localparam int unsigned RA = $clog2(3 * FW),
+    localparam int unsigned WB = $clog2(FW)
+) (
     input logic clk_i,
     input logic rst_ni,
-    input logic clear_i, // zeroes the residues
+    input logic clear_i,  // zeroes the residues
+    input logic zeroize_end_i,  // last cycle of a zeroization, assertions only
 
     // words crossing the CPA
     input logic         [1:0]       fold_valid_i,
@@ -17,18 +23,27 @@ module slx_chk
     input slx_residue_e [1:0]       fold_target_i,
     input logic         [5:0]       start_exponent_i, // weight of the first word, 2^e
 
+    // words written to the result slot
+    input  logic                 port_clear_i,     // a new result starts
+    input  logic                 port_valid_i,
+    input  logic        [RA-1:0] port_addr_i,
+    input  logic        [  63:0] port_data_i,
+    input  slx_expect_e [   2:0] port_expect_i,
+    input  logic        [   2:0] port_required_i,  // fields that must be written in full
+    input  logic        [   5:0] power_residue_i,  // common power mod 61
+    output logic                 port_ok_o,
+
     // Bezout check, after the coefficients are folded
     input logic check_start_i,
     input logic sign_i,  // a + b was negative
     output logic check_done_o,
     output logic check_ok_o,
 
-    // INV check, inverse = c + k*M
+    // INV check, written inverse = c + k*M
     input  logic       inverse_start_i,
-    input  logic [1:0] inverse_source_i,  // 0 lane A, 1 lane B, 2 the coefficient, 3 zero
     input  logic       coef_from_cm_i,
     input  logic       modulus_a_i,
-    input  logic [2:0] inverse_k_i,       // signed, -2..2
+    input  logic [2:0] inverse_k_i,      // signed, -2..2
     output logic       inverse_done_o,
     output logic       inverse_ok_o
 );
@@ -61,6 +76,8 @@ module slx_chk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      exponent_q <= '0;
+    end else if (clear_i) begin
       exponent_q <= '0;
     end else if (fold_valid_i[0]) begin
       exponent_q <= exponent_step(exponent);
@@ -99,6 +116,133 @@ module slx_chk
     end
   end
 
+  // RESULT PORT FOLD
+  // The written words are folded by their slot address, so the residues
+  // follow the slot contents even when an address is upset. Word 0 of a
+  // field restarts it, because a later pass may overwrite the whole field.
+  logic [2:0][R-1:0] port_sum_q, port_carry_q;
+  logic [2:0][FW-1:0] written_q;
+  logic port_error_q;
+  logic [1:0] port_field;
+  logic [RA-1:0] port_word;
+  logic [6:0] port_triple;
+  logic [5:0] port_exponent;
+  logic port_outside;
+  logic [R-1:0] port_low, port_high, port_sign, port_base_sum, port_base_carry;
+  logic [1:0][R-1:0] port_step1, port_step2, port_step3;
+
+  always_comb begin
+    port_outside = 32'(port_addr_i) >= 3 * FW;
+    if (32'(port_addr_i) >= 2 * FW) begin
+      port_field = 2'd2;
+      port_word  = port_addr_i - RA'(2 * FW);
+    end else if (32'(port_addr_i) >= FW) begin
+      port_field = 2'd1;
+      port_word  = port_addr_i - RA'(FW);
+    end else begin
+      port_field = 2'd0;
+      port_word  = port_addr_i;
+    end
+  end
+
+  assign port_triple = 7'(port_word) * 7'd3;
+  assign port_exponent = (port_triple >= 7'd61) ? 6'(port_triple - 7'd61) : 6'(port_triple);
+  assign port_low = rotate(port_data_i[R-1:0], port_exponent);
+  assign port_high = rotate(R'(port_data_i[63:R]), port_exponent);
+  assign port_sign = (32'(port_word) == FW - 1 && port_data_i[63]) ? ~rotate(
+      R'(1), exponent_step(port_exponent)
+  ) : '0;
+  assign port_base_sum = (port_word == '0) ? '0 : port_sum_q[port_field];
+  assign port_base_carry = (port_word == '0) ? '0 : port_carry_q[port_field];
+  assign port_step1 = csa(port_base_sum, port_base_carry, port_low);
+  assign port_step2 = csa(port_step1[1], port_step1[0], port_high);
+  assign port_step3 = csa(port_step2[1], port_step2[0], port_sign);
+
+  always_ff @(posedge clk_i) begin
+    if (clear_i) begin
+      port_sum_q   <= '0;
+      port_carry_q <= '0;
+      written_q    <= '0;
+      port_error_q <= 1'b0;
+    end else begin
+      if (port_clear_i) begin
+        written_q    <= '0;
+        port_error_q <= 1'b0;
+      end
+      if (port_valid_i && port_outside) begin
+        port_error_q <= 1'b1;
+      end else if (port_valid_i) begin
+        port_sum_q[port_field]   <= port_step3[1];
+        port_carry_q[port_field] <= port_step3[0];
+        if (port_word == '0) written_q[port_field] <= FW'(1);
+        else written_q[port_field][WB'(port_word)] <= 1'b1;
+      end
+    end
+  end
+
+  // RESULT PORT COMPARE
+  // Each field is compared with its expected residue by a carry-free zero
+  // test: s + c is 0 mod p when s ^ c is all ones or both are 0 or both are
+  // all ones. A negative residue is the complement.
+  logic [R-1:0] g_sum, g_carry;
+  logic [2:0] field_match;
+  logic port_ok_q;
+
+  assign g_sum = sign_i ? rotate(
+      res_sum_q[RES_SUM], power_residue_i
+  ) : ~rotate(
+      res_sum_q[RES_SUM], power_residue_i
+  );
+  assign g_carry = sign_i ? rotate(
+      res_carry_q[RES_SUM], power_residue_i
+  ) : ~rotate(
+      res_carry_q[RES_SUM], power_residue_i
+  );
+
+  for (genvar f = 0; f < 3; f++) begin : gen_field
+    logic [R-1:0] expect_sum, expect_carry;
+    logic [1:0][R-1:0] diff1, diff2;
+
+    always_comb begin
+      unique case (port_expect_i[f])
+        EXPECT_G: begin
+          expect_sum   = g_sum;
+          expect_carry = g_carry;
+        end
+        EXPECT_CU: begin
+          expect_sum   = ~res_sum_q[RES_CU];
+          expect_carry = ~res_carry_q[RES_CU];
+        end
+        EXPECT_CM: begin
+          expect_sum   = ~res_sum_q[RES_CM];
+          expect_carry = ~res_carry_q[RES_CM];
+        end
+        default: begin
+          expect_sum   = '0;
+          expect_carry = '0;
+        end
+      endcase
+    end
+
+    assign diff1 = csa(port_sum_q[f], port_carry_q[f], expect_sum);
+    assign diff2 = csa(diff1[1], diff1[0], expect_carry);
+    assign field_match[f] = (port_expect_i[f] == EXPECT_NONE) ||
+        ((diff2[1] ^ diff2[0]) == Ones) || (diff2[1] == '0 && diff2[0] == '0) ||
+        (diff2[1] == Ones && diff2[0] == Ones);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_ok_q <= 1'b0;
+    end else begin
+      port_ok_q <= &field_match && !port_error_q &&
+          (!port_required_i[0] || &written_q[0]) && (!port_required_i[1] || &written_q[1]) &&
+          (!port_required_i[2] || &written_q[2]);
+    end
+  end
+
+  assign port_ok_o = port_ok_q;
+
   // RESOLVE, two 31-bit stages with an end-around carry
   logic resolve_valid, resolve_valid1_q;
   logic [R-1:0] resolve_sum, resolve_carry, resolved_q;
@@ -135,7 +279,7 @@ module slx_chk
     if (!rst_ni) begin
       resolve_valid1_q <= 1'b0;
     end else begin
-      resolve_valid1_q <= resolve_valid;
+      resolve_valid1_q <= resolve_valid && !clear_i;
     end
   end
 
@@ -195,26 +339,8 @@ module slx_chk
   logic [5:0] k_shift;
   logic k_negative, k_zero;
 
-  always_comb begin
-    unique case (inverse_source_i)
-      2'd0: begin
-        inverse_sum   = res_sum_q[RES_CA];
-        inverse_carry = res_carry_q[RES_CA];
-      end
-      2'd1: begin
-        inverse_sum   = res_sum_q[RES_CB];
-        inverse_carry = res_carry_q[RES_CB];
-      end
-      2'd2: begin
-        inverse_sum   = coef_from_cm_i ? res_sum_q[RES_CM] : res_sum_q[RES_CU];
-        inverse_carry = coef_from_cm_i ? res_carry_q[RES_CM] : res_carry_q[RES_CU];
-      end
-      default: begin
-        inverse_sum   = '0;
-        inverse_carry = '0;
-      end
-    endcase
-  end
+  assign inverse_sum = port_sum_q[0];
+  assign inverse_carry = port_carry_q[0];
 
   assign coef_sum = coef_from_cm_i ? res_sum_q[RES_CM] : res_sum_q[RES_CU];
   assign coef_carry = coef_from_cm_i ? res_carry_q[RES_CM] : res_carry_q[RES_CU];
@@ -265,6 +391,15 @@ module slx_chk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      state_q <= CHK_IDLE;
+      step_q <= '0;
+      wait_q <= '0;
+      sign_q <= 1'b0;
+      done_q <= 1'b0;
+      ok_q <= 1'b0;
+      inverse_done_q <= 1'b0;
+      inverse_ok_q <= 1'b0;
+    end else if (clear_i) begin
       state_q <= CHK_IDLE;
       step_q <= '0;
       wait_q <= '0;
@@ -361,6 +496,10 @@ module slx_chk
   assign inverse_ok_o = inverse_ok_q;
 
   // ASSERTIONS
+  `SLX_ASSERT(
+      Zeroized,
+      zeroize_end_i |=> res_sum_q == '0 && res_carry_q == '0 && port_sum_q == '0 && port_carry_q == '0 && written_q == '0 && binary_q == '0 && digits_u_q == '0 && digits_m_q == '0 && times_a0_q == '0 && times_b0_q == '0 && product_sum_q == '0 && product_carry_q == '0 && resolved_q == '0 && low0_q == '0 && low1_q == '0 && high0_q == '0 && high1_q == '0 && exponent_q == '0 && !sign_q && state_q == CHK_IDLE,
+      clk_i, rst_ni)
   `SLX_ASSERT(PortsInStep, fold_valid_i[0] == fold_valid_i[1], clk_i, rst_ni)
   `SLX_ASSERT(StartWhenIdle, !(check_start_i || inverse_start_i) || state_q == CHK_IDLE, clk_i,
               rst_ni)

@@ -16,6 +16,7 @@ module slx_core
 
     output logic          clear_done_o,
     output logic          busy_o,
+    output logic          secret_o,
     input  logic [NX-1:0] abort_i,
 
     // stage side
@@ -61,13 +62,18 @@ module slx_core
 
   logic chk_clear, chk_check_start, chk_sign, chk_check_done, chk_check_ok;
   logic chk_inverse_start, chk_coef_from_cm, chk_inverse_done, chk_inverse_ok;
-  logic [1:0] chk_fold_enable, chk_inverse_source;
+  logic chk_port_clear, chk_port_ok;
+  slx_expect_e [2:0] chk_port_expect;
+  logic [2:0] chk_port_required;
+  logic [5:0] chk_power_residue;
+  logic [1:0] chk_fold_enable;
   slx_residue_e [1:0] chk_fold_target;
   logic [5:0] chk_start_exponent;
   logic [2:0] chk_inverse_k;
 
   logic [1:0] fold_valid, fold_first, fold_last;
   logic [1:0][63:0] fold_word;
+  logic zeroize_end;
 
   slx_seq #(
       .W      (W),
@@ -77,6 +83,8 @@ module slx_core
       .rst_ni              (rst_ni),
       .clear_done_o        (clear_done_o),
       .busy_o              (busy_o),
+      .secret_o            (secret_o),
+      .zeroize_end_o       (zeroize_end),
       .abort_i             (abort_i),
       .job_valid_i         (job_valid_i),
       .job_i               (job_i),
@@ -133,8 +141,12 @@ module slx_core
       .chk_sign_o          (chk_sign),
       .chk_check_done_i    (chk_check_done),
       .chk_check_ok_i      (chk_check_ok),
+      .chk_port_clear_o    (chk_port_clear),
+      .chk_port_expect_o   (chk_port_expect),
+      .chk_port_required_o (chk_port_required),
+      .chk_power_residue_o (chk_power_residue),
+      .chk_port_ok_i       (chk_port_ok),
       .chk_inverse_start_o (chk_inverse_start),
-      .chk_inverse_source_o(chk_inverse_source),
       .chk_coef_from_cm_o  (chk_coef_from_cm),
       .chk_inverse_k_o     (chk_inverse_k),
       .chk_inverse_done_i  (chk_inverse_done),
@@ -153,6 +165,7 @@ module slx_core
   ) u_ctl (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .zeroize_end_i(zeroize_end),
       .cmd_i        (cmd),
       .bitlen_a_i   (bitlen_a),
       .bitlen_b_i   (bitlen_b),
@@ -183,6 +196,7 @@ module slx_core
   ) u_red (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .zeroize_end_i  (zeroize_end),
       .sel_a_i        (sel_a),
       .sel_b_i        (sel_b),
       .sel_u_i        (sel_u),
@@ -215,6 +229,7 @@ module slx_core
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (cpa_clear),
+      .zeroize_end_i  (zeroize_end),
       .buffer_fill_i  (cpa_fill),
       .buffer_full_o  (cpa_full),
       .start_i        (cpa_start),
@@ -256,10 +271,13 @@ module slx_core
   );
 
   // CHECKER
-  slx_chk u_chk (
+  slx_chk #(
+      .W(W)
+  ) u_chk (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clear_i         (chk_clear),
+      .zeroize_end_i   (zeroize_end),
       .fold_valid_i    (fold_valid),
       .fold_first_i    (fold_first),
       .fold_last_i     (fold_last),
@@ -267,12 +285,19 @@ module slx_core
       .fold_enable_i   (chk_fold_enable),
       .fold_target_i   (chk_fold_target),
       .start_exponent_i(chk_start_exponent),
+      .port_clear_i    (chk_port_clear),
+      .port_valid_i    (res_wr_valid_o),
+      .port_addr_i     (res_wr_addr_o),
+      .port_data_i     (res_wr_data_o),
+      .port_expect_i   (chk_port_expect),
+      .port_required_i (chk_port_required),
+      .power_residue_i (chk_power_residue),
+      .port_ok_o       (chk_port_ok),
       .check_start_i   (chk_check_start),
       .sign_i          (chk_sign),
       .check_done_o    (chk_check_done),
       .check_ok_o      (chk_check_ok),
       .inverse_start_i (chk_inverse_start),
-      .inverse_source_i(chk_inverse_source),
       .coef_from_cm_i  (chk_coef_from_cm),
       .modulus_a_i     (cpa_modulus_a),
       .inverse_k_i     (chk_inverse_k),

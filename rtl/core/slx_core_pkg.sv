@@ -76,11 +76,18 @@ package slx_core_pkg;
     RES_B0  = 3'd1,
     RES_SUM = 3'd2,  // a + b
     RES_CU  = 3'd3,
-    RES_CM  = 3'd4,
-    RES_CA  = 3'd5,  // INV candidate on lane A
-    RES_CB  = 3'd6   // INV candidate on lane B
+    RES_CM  = 3'd4
   } slx_residue_e;
-  localparam int unsigned ResCount = 7;
+  localparam int unsigned ResCount = 5;
+
+  // EXPECTED VALUE OF A RESULT FIELD, as written at the core's result port
+  typedef enum logic [2:0] {
+    EXPECT_NONE = 3'd0,  // value checked elsewhere or field not written
+    EXPECT_ZERO = 3'd1,
+    EXPECT_G    = 3'd2,  // |a + b| shifted left by the common power
+    EXPECT_CU   = 3'd3,
+    EXPECT_CM   = 3'd4
+  } slx_expect_e;
 
   localparam int unsigned ResBits = 61;  // residues mod 2^61 - 1
 
@@ -93,6 +100,16 @@ package slx_core_pkg;
   // words of one result field at the build width
   function automatic int unsigned slx_field_words(input int unsigned width);
     return 2 * ((width + 2 + 127) / 128);
+  endfunction
+
+  // entries of the CPA word buffer
+  function automatic int unsigned slx_buffer_depth(input int unsigned width);
+    return 1 << $clog2(slx_field_words(width) + 4);
+  endfunction
+
+  // cycles of the zeroization after a secret job, Z_core
+  function automatic int unsigned slx_zeroize_cycles(input int unsigned width);
+    return slx_buffer_depth(width) + 2;
   endfunction
 
   // 64-bit slices of a Bezout pair, one select copy each

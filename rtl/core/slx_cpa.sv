@@ -12,6 +12,7 @@ module slx_cpa
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,  // zeroes the lane registers and empties the buffer
+    input logic zeroize_end_i,  // last cycle of a zeroization, assertions only
     input logic buffer_fill_i,  // pushes zero words while the sweep runs
     output logic buffer_full_o,
 
@@ -64,7 +65,7 @@ module slx_cpa
     output logic [1:0][63:0] fold_word_o
 );
 
-  localparam int unsigned BufferDepth = 1 << $clog2(FW + 4);
+  localparam int unsigned BufferDepth = slx_buffer_depth(W);
 
   // PASS SETUP
   slx_pass_e pass_q;
@@ -100,6 +101,19 @@ module slx_cpa
       modulus_a_q <= modulus_a_i;
       bit_shift_q <= (pass_i == PASS_SUM) ? bit_shift_i : 6'd0;
       field_base_q <= RA'(field_i * FW);
+    end else if (clear_i) begin
+      pass_q <= PASS_PRE;
+      negate_q <= 1'b0;
+      zero_data_q <= 1'b0;
+      write_q <= 1'b0;
+      push_q <= 1'b0;
+      push_lane_b_q <= 1'b0;
+      buffer_zero_q <= 1'b0;
+      minus_a_q <= 1'b0;
+      double_b_q <= 1'b0;
+      modulus_a_q <= 1'b0;
+      bit_shift_q <= '0;
+      field_base_q <= '0;
     end
   end
 
@@ -140,6 +154,10 @@ module slx_cpa
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      load_top_a_q  <= 1'b0;
+      load_top_b_q  <= 1'b0;
+      modulus_top_q <= 1'b0;
+    end else if (clear_i) begin
       load_top_a_q  <= 1'b0;
       load_top_b_q  <= 1'b0;
       modulus_top_q <= 1'b0;
@@ -196,33 +214,35 @@ module slx_cpa
   logic [63:0] lane_word_a, lane_word_b;
 
   slx_cpa_lane u_lane_a (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .clear_i  (clear_i),
-      .valid_i  (in_valid_i),
-      .first_i  (in_first_i),
-      .last_i   (in_last_i),
-      .operand_i(operand_a),
-      .preset_i (preset_a),
-      .valid_o  (lane_valid_a),
-      .first_o  (lane_first_a),
-      .last_o   (lane_last_a),
-      .word_o   (lane_word_a)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .zeroize_end_i(zeroize_end_i),
+      .valid_i      (in_valid_i),
+      .first_i      (in_first_i),
+      .last_i       (in_last_i),
+      .operand_i    (operand_a),
+      .preset_i     (preset_a),
+      .valid_o      (lane_valid_a),
+      .first_o      (lane_first_a),
+      .last_o       (lane_last_a),
+      .word_o       (lane_word_a)
   );
 
   slx_cpa_lane u_lane_b (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .clear_i  (clear_i),
-      .valid_i  (in_valid_i),
-      .first_i  (in_first_i),
-      .last_i   (in_last_i),
-      .operand_i(operand_b),
-      .preset_i (preset_b),
-      .valid_o  (lane_valid_b),
-      .first_o  (lane_first_b),
-      .last_o   (lane_last_b),
-      .word_o   (lane_word_b)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .zeroize_end_i(zeroize_end_i),
+      .valid_i      (in_valid_i),
+      .first_i      (in_first_i),
+      .last_i       (in_last_i),
+      .operand_i    (operand_b),
+      .preset_i     (preset_b),
+      .valid_o      (lane_valid_b),
+      .first_o      (lane_first_b),
+      .last_o       (lane_last_b),
+      .word_o       (lane_word_b)
   );
 
   // END-OF-PASS FLAGS
@@ -235,6 +255,11 @@ module slx_cpa
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      sign_a_q <= 1'b0;
+      sign_b_q <= 1'b0;
+      unit_one_q <= 1'b0;
+      unit_minus_q <= 1'b0;
+    end else if (clear_i) begin
       sign_a_q <= 1'b0;
       sign_b_q <= 1'b0;
       unit_one_q <= 1'b0;
@@ -320,6 +345,17 @@ module slx_cpa
   assign fold_word_o[1] = (pass_q == PASS_PRE) ? load_word_b_i : lane_word_b;
 
   // ASSERTIONS
+  `SLX_ASSERT(
+      Zeroized,
+      zeroize_end_i |=> previous_a_q == '0 && previous_b_q == '0 && out_a_q == '0 && out_b_q == '0 && !load_top_a_q && !load_top_b_q && !modulus_top_q && !sign_a_q && !sign_b_q && !unit_one_q && !unit_minus_q && bit_shift_q == '0 && !negate_q && !minus_a_q && !double_b_q && !modulus_a_q && unused_empty,
+      clk_i, rst_ni)
+
+  // The buffer storage is read through the hierarchy, because the FIFO has
+  // no port that shows it.
+  for (genvar e = 0; e < BufferDepth; e++) begin : gen_buffer_zeroized
+    `SLX_ASSERT(BufferZeroized, zeroize_end_i |=> u_buffer.storage_q[e] == '0, clk_i, rst_ni)
+  end
+
   `SLX_ASSERT(LanesInStep, lane_valid_a == lane_valid_b, clk_i, rst_ni)
   `SLX_ASSERT(NoStartMidPass, !(start_i && (in_valid_i || lane_valid_a)), clk_i, rst_ni)
   `SLX_ASSERT(PopHasData, !buffer_pop || !unused_empty, clk_i, rst_ni)

@@ -4,7 +4,8 @@
 module slx_cpa_lane (
     input logic clk_i,
     input logic rst_ni,
-    input logic clear_i, // zeroes the datapath registers
+    input logic clear_i,  // zeroes the datapath registers
+    input logic zeroize_end_i,  // last cycle of a zeroization, assertions only
 
     input logic             valid_i,
     input logic             first_i,    // presets replace the carries of the previous word
@@ -151,6 +152,10 @@ module slx_cpa_lane (
   assign word_o  = word_q;
 
   // ASSERTIONS
+  `SLX_ASSERT(
+      Zeroized,
+      zeroize_end_i |=> saved_q == '0 && pair_sum_q == '0 && pair_carry_q == '0 && !cin0_q && low0_q == '0 && low1_q == '0 && high0_q == '0 && high1_q == '0 && !cin1_q && !carry_q && word_q == '0,
+      clk_i, rst_ni)
   `SLX_ASSERT(FirstHasValid, !first_i || valid_i, clk_i, rst_ni)
   `SLX_ASSERT(LastHasValid, !last_i || valid_i, clk_i, rst_ni)
 

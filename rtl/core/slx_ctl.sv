@@ -11,6 +11,7 @@ module slx_ctl
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic zeroize_end_i, // last cycle of a zeroization, assertions only
 
     input slx_cmd_e                 cmd_i,       // what the state does next cycle
     input logic     [WidthBits-1:0] bitlen_a_i,
@@ -313,8 +314,8 @@ module slx_ctl
       zero_seen_q <= 1'b0;
     end else begin
       op_q <= op_d;
-      delta_q <= delta_d;
-      if (cmd_i == CMD_INIT) begin
+      delta_q <= (cmd_i == CMD_CLEAR) ? '0 : delta_d;
+      if (cmd_i == CMD_INIT || cmd_i == CMD_CLEAR) begin
         zero_seen_q <= 1'b0;
       end else if (cmd_i == CMD_ITER && zero_flag) begin
         zero_seen_q <= 1'b1;
@@ -355,6 +356,9 @@ module slx_ctl
   assign delta_o = delta_q;
 
   // ASSERTIONS
+  `SLX_ASSERT(Zeroized,
+              zeroize_end_i |=> delta_q == '0 && !zero_seen_q && kb0_q == '0 && neg_vb0_q == '0,
+              clk_i, rst_ni)
   `SLX_ASSERT(OpOneHot, $onehot(op_q), clk_i, rst_ni)
   `SLX_ASSERT(NextOpOneHot, $onehot(op_d), clk_i, rst_ni)
   `SLX_ASSERT(NoUpdateAfterZero, !(cmd_i == CMD_ITER && zero_seen_q) || op_d[OpHold], clk_i, rst_ni)

@@ -11,7 +11,8 @@ module slx_red
     localparam int unsigned CW = 64 * slx_const_words(W)
 ) (
     input logic clk_i,
-    input logic rst_ni, // assertions only, the datapath is never reset
+    input logic rst_ni,  // assertions only, the datapath is never reset
+    input logic zeroize_end_i,  // last cycle of a zeroization, assertions only
 
     input logic [NS-1:0][AbLines-1:0] sel_a_i,
     input logic [NS-1:0][AbLines-1:0] sel_b_i,
@@ -302,6 +303,12 @@ module slx_red
     assign read_word_o[4+2*v]   = 64'($signed(bz_sum_q[v]));
     assign read_word_o[4+2*v+1] = 64'($signed(bz_carry_q[v]));
   end
+
+  // ZEROIZATION
+  `SLX_ASSERT(
+      Zeroized,
+      zeroize_end_i |=> a0_q == '0 && b0_q == '0 && a3_q == '0 && b3_q == '0 && ab_sum_q == '0 && ab_carry_q == '0 && bz_sum_q == '0 && bz_carry_q == '0 && zero_q == '0,
+      clk_i, rst_ni)
 
 `ifdef SLX_BOUND_CHECK
   // BOUND CHECK, simulation at small W only

@@ -14,6 +14,8 @@ module slx_seq
 
     output logic          clear_done_o,
     output logic          busy_o,
+    output logic          secret_o,
+    output logic          zeroize_end_o,
     input  logic [NX-1:0] abort_i,
 
     // stage side
@@ -80,8 +82,12 @@ module slx_seq
     output logic               chk_sign_o,
     input  logic               chk_check_done_i,
     input  logic               chk_check_ok_i,
+    output logic               chk_port_clear_o,
+    output slx_expect_e  [2:0] chk_port_expect_o,
+    output logic         [2:0] chk_port_required_o,
+    output logic         [5:0] chk_power_residue_o,
+    input  logic               chk_port_ok_i,
     output logic               chk_inverse_start_o,
-    output logic         [1:0] chk_inverse_source_o,
     output logic               chk_coef_from_cm_o,
     output logic         [2:0] chk_inverse_k_o,
     input  logic               chk_inverse_done_i,
@@ -92,6 +98,8 @@ module slx_seq
   localparam int unsigned NC = slx_const_words(W);  // words of the constant registers
   localparam int unsigned CountBits = IterBits;
   localparam int unsigned Watchdog = 2 * W + 16;
+  localparam int unsigned ZeroLast = slx_zeroize_cycles(W) - 1;
+  localparam int unsigned FillLast = slx_buffer_depth(W);
 
   // STATES
   typedef enum logic [3:0] {
@@ -109,7 +117,8 @@ module slx_seq
     SQ_FINISH,
     SQ_FAIL,
     SQ_ABORT,
-    SQ_RESULT
+    SQ_RESULT,
+    SQ_ZERO
   } seq_state_e;
 
   typedef enum logic [2:0] {
@@ -159,11 +168,19 @@ module slx_seq
   logic sweep_full_q, sweep_full_d;
   logic unit_modulus;
   logic zero_now;
+  logic finish_ready, finish_pass;
+  seq_state_e handoff;  // a secret job is zeroized before its handoff
 
   assign zero_now = zero_a_i || zero_b_i;
   assign ct_total = CountBits'(slx_ct_iterations(32'(job_q.job.width))) + CountBits'(2);
   assign unit_modulus = substitute_q ||
       (swap ? job_q.bitlen_a == WidthBits'(1) : job_q.bitlen_b == WidthBits'(1));
+  assign handoff = job_q.job.secret ? SQ_ZERO : SQ_RESULT;
+
+  // The port residues are registered a cycle after the last write, so the
+  // first cycle of SQ_FINISH only waits.
+  assign finish_ready = state_q == SQ_FINISH && check_seen_q && pc_q != '0;
+  assign finish_pass = check_ok_q && chk_port_ok_i;
 
   // JOB PARITY
   // A single upset of the held job or of the token copied into the result
@@ -172,7 +189,7 @@ module slx_seq
   assign job_error = ^{job_q, job_parity_q};
   assign token_error = ^{result_q.job, job_q.job};
   assign count_error = (state_q == SQ_PASS || state_q == SQ_FINISH) &&
-      result_q.iterations != (substitute_q ? '0 : iter2_q);
+      result_q.iterations != ((substitute_q || job_q.job.secret) ? '0 : iter2_q);
 
   // NEXT STATE
   always_comb begin
@@ -220,7 +237,7 @@ module slx_seq
         pc_d = '0;
         if (aborting) begin
           result_d.status = ST_ABORTED;
-          state_d = SQ_RESULT;
+          state_d = handoff;
         end else if (job_q.op_status == ST_DONE) begin
           result_d.status = ST_FAULT;
           state_d = SQ_LOAD;
@@ -230,7 +247,7 @@ module slx_seq
           substitute_d = 1'b1;
           state_d = SQ_LOAD;
         end else begin
-          state_d = SQ_RESULT;
+          state_d = handoff;
         end
       end
 
@@ -280,7 +297,7 @@ module slx_seq
       end
 
       SQ_SLOT: begin
-        result_d.iterations = substitute_q ? '0 : iter1_q;
+        result_d.iterations = (substitute_q || job_q.job.secret) ? '0 : iter1_q;
         check_seen_d = 1'b0;
         inverse_started_d = 1'b0;
         if (res_slot_ready_i) begin
@@ -337,18 +354,19 @@ module slx_seq
       end
 
       SQ_FINISH: begin
-        if (check_seen_q) begin
-          if (!check_ok_q) begin
+        pc_d = 8'd1;
+        if (finish_ready) begin
+          if (!finish_pass) begin
             state_d = SQ_FAIL;
           end else if (!(is_inv && (ct || invertible_q))) begin
-            state_d = SQ_RESULT;
+            state_d = handoff;
           end else if (!inverse_started_q) begin
             inverse_started_d = 1'b1;
           end else if (chk_inverse_done_i) begin
-            state_d = (chk_inverse_ok_i || unit_modulus || !invertible_q) ? SQ_RESULT : SQ_FAIL;
+            state_d = (chk_inverse_ok_i || unit_modulus || !invertible_q) ? handoff : SQ_FAIL;
           end
         end
-        if (state_d == SQ_RESULT) begin
+        if (state_d == handoff) begin
           result_d.write_data = 1'b1;
           result_d.status = substitute_q ? job_q.op_status :
                             (is_inv && !invertible_q) ? ST_NOT_INVERTIBLE : ST_DONE;
@@ -365,7 +383,7 @@ module slx_seq
           end else begin
             result_d.status = ST_FAULT;
             result_d.write_data = 1'b0;
-            state_d = SQ_RESULT;
+            state_d = handoff;
           end
         end
       end
@@ -373,7 +391,19 @@ module slx_seq
       SQ_ABORT: begin
         result_d.status = ST_ABORTED;
         result_d.write_data = 1'b0;
-        if (!stream_q) state_d = SQ_RESULT;
+        if (!stream_q) state_d = handoff;
+      end
+
+      // Data-derived job facts are cleared with the datapath.
+      SQ_ZERO: begin
+        pc_d = pc_q + 1'b1;
+        sign_r_d = 1'b0;
+        invertible_d = 1'b0;
+        sign_c_d = 1'b0;
+        source_d = '0;
+        k_d = '0;
+        check_ok_d = 1'b0;
+        if (pc_q == 8'(ZeroLast)) state_d = SQ_RESULT;
       end
 
       SQ_RESULT: begin
@@ -382,6 +412,7 @@ module slx_seq
 
       default: state_d = SQ_SWEEP;
     endcase
+    if (state_d == SQ_ZERO && state_q != SQ_ZERO) pc_d = '0;
 
     // The result is held while res_done_valid_o is high, so the checks act
     // in every state before SQ_RESULT. The result count is compared with
@@ -409,6 +440,10 @@ module slx_seq
       count1_d = CountBits'(1);
       zero1_d  = 1'b0;
       iter1_d  = '0;
+    end else if (state_q == SQ_ZERO) begin
+      count1_d = '0;
+      zero1_d  = 1'b0;
+      iter1_d  = '0;
     end else if (counting) begin
       count1_d = count1_q + 1'b1;
       if (zero_now && !zero1_q) begin
@@ -424,6 +459,10 @@ module slx_seq
     iter2_d  = iter2_q;
     if (state_q == SQ_INIT) begin
       count2_d = CountBits'(1);
+      zero2_d  = 1'b0;
+      iter2_d  = '0;
+    end else if (state_q == SQ_ZERO) begin
+      count2_d = '0;
       zero2_d  = 1'b0;
       iter2_d  = '0;
     end else if (counting) begin
@@ -493,12 +532,22 @@ module slx_seq
         job_parity_q <= ^job_i;
         ct_count_q <= CountBits'(slx_ct_iterations(32'(job_i.job.width)));
       end
+      if (zeroize_end_o) begin
+        job_q.power <= '0;
+        job_q.swap <= 1'b0;
+        job_q.bitlen_a <= '0;
+        job_q.bitlen_b <= '0;
+        job_q.op_status <= ST_DONE;
+        job_parity_q <= ^job_q.job;
+      end
     end
   end
 
   // STAGE AND RESULT PORTS
   assign clear_done_o = state_q != SQ_SWEEP;
   assign busy_o = state_q != SQ_SWEEP && state_q != SQ_IDLE;
+  assign secret_o = busy_o && job_q.job.secret;
+  assign zeroize_end_o = state_q == SQ_ZERO && pc_q == 8'(ZeroLast);
   assign job_take_o = state_q == SQ_IDLE && job_valid_i;
   assign word_start_o = state_q == SQ_LOAD && pc_q == 8'd0;
   assign res_done_valid_o = state_q == SQ_RESULT;
@@ -532,7 +581,7 @@ module slx_seq
       SQ_INIT_PREP: cmd_o = CMD_INIT;
       SQ_INIT: cmd_o = CMD_ITER;
       SQ_ITER: cmd_o = (ct && ct_last_q) ? CMD_HOLD : CMD_ITER;
-      SQ_ABORT: cmd_o = CMD_CLEAR;
+      SQ_ABORT, SQ_ZERO: cmd_o = CMD_CLEAR;
       SQ_PASS: begin
         if (pass_q == PS_SUM && 9'(pc_q) + 9'd1 >= 9'(word_shift) + 9'd1 &&
             9'(pc_q) + 9'd1 <= 9'(NP)) begin
@@ -550,7 +599,7 @@ module slx_seq
     const_cmd_o = CONST_HOLD;
     const_word_a_o = load_a;
     const_word_b_o = load_b;
-    if (state_q == SQ_SWEEP || state_q == SQ_ABORT) begin
+    if (state_q == SQ_SWEEP || state_q == SQ_ABORT || state_q == SQ_ZERO) begin
       const_cmd_o = CONST_CLEAR;
     end else if (load_valid) begin
       const_cmd_o = CONST_SHIFT;
@@ -562,12 +611,17 @@ module slx_seq
   end
 
   // CPA CONTROL
-  logic pass_setup;
+  // A zeroization empties the buffer, writes zeros to every entry and empties
+  // it again, so it always takes the same number of cycles.
+  logic pass_setup, zero_clear, zero_fill;
+
+  assign zero_clear = state_q == SQ_ZERO && (pc_q == 8'd0 || pc_q == 8'(FillLast + 1));
+  assign zero_fill = state_q == SQ_ZERO && pc_q != 8'd0 && pc_q <= 8'(FillLast);
 
   assign pass_setup = state_q == SQ_PASS && pc_q == 8'd0;
   assign cpa_clear_o = (state_q == SQ_SWEEP && sweep_full_q) || state_q == SQ_ABORT ||
-      (state_q == SQ_LOAD && pc_q == 8'd0) || (pass_setup && pass_q == PS_COEF);
-  assign cpa_fill_o = state_q == SQ_SWEEP && !cpa_full_i && !sweep_full_q;
+      (state_q == SQ_LOAD && pc_q == 8'd0) || (pass_setup && pass_q == PS_COEF) || zero_clear;
+  assign cpa_fill_o = (state_q == SQ_SWEEP && !cpa_full_i && !sweep_full_q) || zero_fill;
   assign cpa_start_o = (state_q == SQ_LOAD && pc_q == 8'd0) || pass_setup;
   assign cpa_bit_shift_o = power[5:0];
   assign cpa_negate_o = sign_r_q;
@@ -633,16 +687,41 @@ module slx_seq
 
   assign triple_shift = 8'(3) * 8'(word_shift);
   assign shift_residue = (triple_shift >= 8'd61) ? triple_shift - 8'd61 : triple_shift;
-  assign chk_clear_o = state_q == SQ_SWEEP || state_q == SQ_ABORT;
+  assign chk_clear_o = state_q == SQ_SWEEP || state_q == SQ_ABORT || state_q == SQ_ZERO;
   assign chk_start_exponent_o = (state_q == SQ_PASS && pass_q == PS_SUM && shift_residue != '0) ?
       6'(8'd61 - shift_residue) : 6'd0;
   assign chk_check_start_o = state_q == SQ_PASS && pass_q == PS_COEF && cpa_done_i;
   assign chk_sign_o = sign_r_q;
-  assign chk_inverse_start_o = state_q == SQ_FINISH && check_seen_q && check_ok_q &&
-      is_inv && (ct || invertible_q) && !inverse_started_q;
-  assign chk_inverse_source_o = source_q;
+  assign chk_inverse_start_o = finish_ready && finish_pass && is_inv && (ct || invertible_q) &&
+      !inverse_started_q;
   assign chk_coef_from_cm_o = swap;
   assign chk_inverse_k_o = k_q;
+
+  // RESULT PORT CHECK
+  // An inverse is checked against c + k*M instead, except the zero written
+  // for a modulus of 1.
+  logic [7:0] power_sum;
+
+  assign power_sum = shift_residue + 8'(power[5:0]);
+  assign chk_power_residue_o = (power_sum >= 8'd122) ? 6'(power_sum - 8'd122) :
+                               (power_sum >= 8'd61) ? 6'(power_sum - 8'd61) : 6'(power_sum);
+  assign chk_port_clear_o = state_q == SQ_SLOT;
+  assign chk_port_required_o = is_inv ? 3'b001 : 3'b111;
+
+  always_comb begin
+    chk_port_expect_o = {EXPECT_NONE, EXPECT_NONE, EXPECT_NONE};
+    if (substitute_q) begin
+      chk_port_expect_o = is_inv ? {EXPECT_NONE, EXPECT_NONE, EXPECT_ZERO} :
+                                   {EXPECT_ZERO, EXPECT_ZERO, EXPECT_ZERO};
+    end else if (!is_inv) begin
+      chk_port_expect_o = swap ? {EXPECT_CU, EXPECT_CM, EXPECT_G} :
+                                 {EXPECT_CM, EXPECT_CU, EXPECT_G};
+    end else if (!invertible_q) begin
+      chk_port_expect_o[0] = EXPECT_G;
+    end else if (unit_modulus) begin
+      chk_port_expect_o[0] = EXPECT_ZERO;
+    end
+  end
 
   always_comb begin
     chk_fold_enable_o = '0;
@@ -659,10 +738,6 @@ module slx_seq
             chk_fold_enable_o = 2'b11;
             chk_fold_target_o = {RES_CM, RES_CU};
           end
-          PS_REDUCE: begin
-            chk_fold_enable_o = 2'b11;
-            chk_fold_target_o = {RES_CB, RES_CA};
-          end
           default: ;
         endcase
       end
@@ -677,6 +752,12 @@ module slx_seq
   `SLX_ASSERT(WordsOnlyWhenStreaming, !word_valid_i || stream_q, clk_i, rst_ni)
   `SLX_ASSERT(CopiesAgree, count1_q == count2_q && zero1_q == zero2_q && iter1_q == iter2_q, clk_i,
               rst_ni)
+  `SLX_ASSERT(
+      Zeroized,
+      zeroize_end_o |=> job_q.power == '0 && !job_q.swap && job_q.bitlen_a == '0 && job_q.bitlen_b == '0 && !sign_r_q && !invertible_q && !sign_c_q && source_q == '0 && k_q == '0 && count1_q == '0 && iter1_q == '0 && !zero1_q && result_q.iterations == '0,
+      clk_i, rst_ni)
+  `SLX_ASSERT(SecretZeroizedFirst, !(res_done_valid_o && job_q.job.secret) || $past
+              (state_q == SQ_ZERO || state_q == SQ_RESULT), clk_i, rst_ni)
   `SLX_ASSERT(ReleaseWithResult, !release_o || (res_done_valid_o && res_done_ready_i), clk_i,
               rst_ni)
 

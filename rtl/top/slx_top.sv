@@ -211,6 +211,7 @@ module slx_top
   logic            [ NUM_CORES-1:0]                  stage_clear_done;
   logic            [ NUM_CORES-1:0]                  core_clear_done;
   logic            [ NUM_CORES-1:0]                  core_busy;
+  logic            [ NUM_CORES-1:0]                  core_secret;
 
   logic                                              notice_valid;
   logic            [           3:0]                  notice_ctx;
@@ -385,6 +386,7 @@ module slx_top
         .rst_ni          (rst_n),
         .clear_done_o    (core_clear_done[core]),
         .busy_o          (core_busy[core]),
+        .secret_o        (core_secret[core]),
         .abort_i         (abort),
         .job_valid_i     (job_valid),
         .job_i           (job),
@@ -453,7 +455,8 @@ module slx_top
   // key and debug units are built.
   logic unused_key;
   assign unused_key = ^{key_req_ready_i, key_in_valid_i, key_in_id_i, key_in_data_i,
-                        key_in_last_i, key_in_error_i, key_out_ready_i, key_timeout, lock};
+                        key_in_last_i, key_in_error_i, key_out_ready_i, key_timeout, lock,
+                        core_secret};
 
   // PARAMETER CHECKS
   if (W < 64 || W > WidthMax || (W % 64) != 0) begin : g_bad_width
