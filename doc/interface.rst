@@ -407,8 +407,9 @@ Writing CTX_CTRL.abort moves an ACTIVE or ERROR context to ABORTING.
   returns to ACTIVE. The descriptors skipped this way get no record and
   are never read again. CTX_CTRL.abort reads 1 until then, and doorbells
   written meanwhile are refused without a state change.
-- A core stops a running job within 8 cycles of the abort reaching it.
-  An abort finishes within the time to drain the context's outstanding
+- A core stops a running job within 8 cycles of the abort reaching it. A
+  secret job then spends ``Z_core`` cycles on zeroization before its
+  result is handed over. An abort finishes within the time to drain the context's outstanding
   reads and writes plus 2,000 cycles.
 
 Drain stops fetching while it is set. The context completes what it has
@@ -451,6 +452,44 @@ reaches COAL_COUNT, when COAL_TIMEOUT cycles pass after the first of them,
 or at once for a record of a descriptor with the irq flag. Setting the bit
 resets the count and the timer. The error bit is set when the context enters
 ERROR.
+
+Zeroization
+-----------
+
+After every secret job the core clears everything that held the job's
+operands, intermediate values or results, and only then hands the result
+over. The clearing covers ``a``, ``b``, ``u``, ``y``, ``m`` and ``n`` (both
+carry-save vectors), ``a0``, ``b0``, ``3*a0``, ``3*b0``, delta, the
+stage facts of the job (common power, swap, bit lengths, operand status),
+the signs, counts and flags derived from the data, the CPA lanes and word
+buffer, and the checker's residues. It is done however the job ends (DONE,
+an operand-value status, KEY_ERROR, ABORTED or FAULT), also after a rerun
+and for a secret job that ends before it runs. Non-secret jobs are not
+zeroized.
+
+The core's zeroization takes exactly ``Z_core`` cycles, where the word
+buffer holds ``2**ceil(log2(FW + 4))`` words and ``FW =
+2*ceil((W + 2)/128)``:
+
+.. code-block:: text
+
+   Z_core = 2**ceil(log2(FW + 4)) + 2
+
+====  ======
+W     Z_core
+====  ======
+64    10
+256   18
+512   18
+1024  34
+2048  66
+====  ======
+
+A constant-time secret job includes ``Z_core`` in its fixed cycle count,
+which is therefore ``Z_core`` above that of the same job without the secret
+flag. Zeroization belongs to secret jobs only. It is not part of the 160
+cycles of pre- and post-processing allowed per job. After a reset, the
+sweep leaves the core in the same cleared state.
 
 Constant-time mode
 ------------------

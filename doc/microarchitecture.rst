@@ -210,6 +210,7 @@ slx_core
    // parameters W, NUM_CTX
    output logic                        clear_done_o,
    output logic                        busy_o,
+   output logic                        secret_o,         // secret job held or zeroizing
    input  logic            [NX-1:0]    abort_i,
    // stage side
    input  logic                        job_valid_i,
@@ -295,7 +296,8 @@ Reduction core
 --------------
 
 The core's state machine in ``slx_seq`` runs LOAD, PRE, ITER, POST, CHECK and
-HANDOFF, with RERUN once after a checker mismatch or watchdog expiry.
+HANDOFF, with RERUN once after a checker mismatch or watchdog expiry, and
+ZEROIZE before the HANDOFF of a secret job.
 
 - LOAD and PRE overlap. The stage words shift into ``a0`` and ``b0`` from
   the top, and ``slx_cpa`` forms ``3*a0`` and ``3*b0`` on its two lanes,
@@ -307,9 +309,10 @@ HANDOFF, with RERUN once after a checker mismatch or watchdog expiry.
 - POST reads the carry-save state out a word per cycle by a shift select:
   ``a + b`` (POST 1), then ``u + y`` and ``m + n`` (POST 2), then the
   inverse candidates for INV (POST 3). The CPA writes the result words into
-  the result slot and ``slx_chk`` folds them.
-- CHECK compares the residue identity. HANDOFF posts the result and
-  releases the stage slot.
+  the result slot. ``slx_chk`` folds the lane outputs of POST 1 and POST 2,
+  and every word at the result write port.
+- CHECK compares the residue identity and the written fields. HANDOFF posts
+  the result and releases the stage slot.
 
 The zero flag, the loop count and the iteration count are each kept in two
 copies that compute their next values from their own state and are compared
@@ -318,3 +321,71 @@ it, and POST fails a run whose count is not the bound plus the zero lag. The
 watchdog covers both modes. A parity bit over the job token is taken when the
 job is taken, and a parity error or a mismatch between the held token and the
 result token ends the job as FAULT with no write.
+
+Residue checker
+~~~~~~~~~~~~~~~
+
+``slx_chk`` keeps residues modulo ``p = 2**61 - 1`` in carry-save form. A
+word of weight ``2**(64*i)`` is rotated by ``3*i mod 61`` bits before it is
+added, and the top word of a negative value adds ``-2**(64*n)`` as an extra
+row. The residues come from two places.
+
+- The lane folds take ``a0`` and ``b0`` as they are loaded, ``a + b`` from
+  lane A in POST 1, and the final coefficients ``cu`` and ``cm`` from the two
+  lanes in POST 2. The identity ``cu*a0 + cm*b0 = |a + b|`` is checked on
+  them with two digit-serial products.
+- The port folds take every word on ``res_wr_data_o``, which is the last
+  core register before the result RAM of ``slx_cpl``. The field and the
+  weight come from ``res_wr_addr_o``, so the residue follows what the slot
+  holds, and a write of word 0 restarts the field because a later pass may
+  overwrite it. A bit per word records which words were written.
+
+When the last pass ends, each written field is compared with the residue it
+must have:
+
+====================  ================================  ===========================
+Job                   Field 0                           Fields 1 and 2
+====================  ================================  ===========================
+XGCD                  ``|a + b| * 2**z``                ``cu`` and ``cm``, swapped
+                                                        back when the stage swapped
+INV, invertible       ``c + k*M`` by the inverse check  not written
+INV, not invertible   ``|a + b| * 2**z``                not written
+Constant-time         zero                              zero (XGCD)
+operand error
+INV with ``M = 1``    zero                              not written
+====================  ================================  ===========================
+
+The compare subtracts the expected residue in carry-save form and tests for
+zero without a carry chain (``s + c`` is 0 mod ``p`` when ``s ^ c`` is all
+ones or ``s`` and ``c`` are both 0 or both all ones). A field that must be
+written but has a word missing, or a write outside the slot, also fails. A
+failure of any compare is treated as a checker mismatch, so the job reruns
+once and then ends as FAULT with no result written. The compare is
+registered, so the handoff comes at least one cycle after the last write.
+
+Upsets in the CPA output registers, the lanes after their fold and the word
+buffer now change the port residue and are reported. The result RAM of
+``slx_cpl`` and its read path to the AXI write data and the key port are
+outside the core and are not covered by the residue check.
+
+Zeroization
+~~~~~~~~~~~
+
+A secret job enters ZEROIZE from FINISH, FAIL (after the second failure),
+ABORT or straight from dispatch, and the result is offered only when ZEROIZE
+ends. ZEROIZE issues the sweep's clear commands for ``Z_core`` cycles: the
+reduction selects clear ``a``, ``b`` and the Bezout variables, ``a0``,
+``b0`` and their triples clear at once, delta and the zero-seen flag clear
+on the clear command, and ``slx_chk`` clears its residues and its state. The
+word buffer cannot be cleared in place, so it is emptied, filled with
+``2**ceil(log2(FW + 4))`` zero words and emptied again, which fixes the
+length at ``Z_core = 2**ceil(log2(FW + 4)) + 2``. In the last cycle
+``slx_seq`` clears the stage facts of the held job and the counts, signs and
+flags taken from the data, and recomputes the job parity. The iteration
+count of a secret result is zero.
+
+``zeroize_end`` marks the last ZEROIZE cycle. ``slx_seq``, ``slx_red``,
+``slx_ctl``, ``slx_cpa``, ``slx_cpa_lane`` and ``slx_chk`` each assert that
+their state is zero in the following cycle, the word buffer entries
+included. ``secret_o`` is high from dispatch of a secret job until its
+handoff, which covers ZEROIZE.

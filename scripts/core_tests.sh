@@ -4,7 +4,7 @@
 # Usage: core_tests.sh [WIDTH ...]
 set -uo pipefail
 widths=${*:-8 16 64 256 1024}
-jobs=$(nproc)
+jobs=${JOBS:-$(nproc)}
 export vec=build/coretb/vec
 mkdir -p "$vec"
 scripts/run_check.sh core_vectors python3 dv/model/gen_vectors.py "$vec" --seed 1 --count 200
@@ -15,7 +15,7 @@ build() {
     --top-module tb_slx_core -GW="$1" -GNUM_CTX=8 -Mdir "build/coretb/w$1" -o tb -j 2
 }
 export -f build
-printf '%s\n' $widths | xargs -P 4 -I{} scripts/run_check.sh core_build_w{} bash -c 'build {}'
+printf '%s\n' $widths | xargs -P "$jobs" -I{} scripts/run_check.sh core_build_w{} bash -c 'build {}'
 
 # one run: width, set, label, plusargs
 run() {
@@ -36,11 +36,13 @@ export -f run
           echo "8 exhaustive_W8 ct_s$shard +CT=1 +SHARDS=8 +SHARD=$shard"
         done
         echo "8 exhaustive_W8 abort +ABORT=1 +MAX=20000"
+        echo "8 exhaustive_W8 secret_ct +SECRET=1 +CT=1 +MAX=4000"
         sets="corners_W8"
         ;;
       1024)
         echo "1024 corners_W1024 plain +MINW=257"
         echo "1024 random_W1024 ct +CT=1 +MAX=20"
+        echo "1024 random_W1024 secret_ct +SECRET=1 +CT=1 +MAX=10"
         sets=""
         ;;
       *) sets="random_W$w corners_W$w" ;;
@@ -52,6 +54,10 @@ export -f run
       echo "$w $set resets +RESETS=4 +MAX=2000"
       echo "$w $set rerun +UPSET=1 +MAX=200"
       echo "$w $set fault +UPSET=2 +MAX=200"
+      echo "$w $set secret_ct +SECRET=1 +CT=1"
+      echo "$w $set secret_abort +SECRET=1 +ABORT=1 +MAX=200"
+      echo "$w $set secret_rerun +SECRET=1 +UPSET=1 +MAX=50"
+      echo "$w $set secret_fault +SECRET=1 +UPSET=2 +MAX=50"
     done
   done
 } >build/coretb/runs.txt

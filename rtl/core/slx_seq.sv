@@ -168,7 +168,7 @@ module slx_seq
   logic sweep_full_q, sweep_full_d;
   logic unit_modulus;
   logic zero_now;
-  logic finish_ready, finish_pass;
+  logic finish_ready, port_ready, inverse_check;
   seq_state_e handoff;  // a secret job is zeroized before its handoff
 
   assign zero_now = zero_a_i || zero_b_i;
@@ -177,10 +177,12 @@ module slx_seq
       (swap ? job_q.bitlen_a == WidthBits'(1) : job_q.bitlen_b == WidthBits'(1));
   assign handoff = job_q.job.secret ? SQ_ZERO : SQ_RESULT;
 
-  // The port residues are registered a cycle after the last write, so the
-  // first cycle of SQ_FINISH only waits.
-  assign finish_ready = state_q == SQ_FINISH && check_seen_q && pc_q != '0;
-  assign finish_pass = check_ok_q && chk_port_ok_i;
+  // The port compare is registered a cycle after the last write, so it is
+  // not read in the first cycle of SQ_FINISH. The inverse check reads the
+  // port residue itself and may start in that cycle.
+  assign finish_ready = state_q == SQ_FINISH && check_seen_q;
+  assign port_ready = pc_q != '0;
+  assign inverse_check = is_inv && (ct || invertible_q);
 
   // JOB PARITY
   // A single upset of the held job or of the token copied into the result
@@ -356,14 +358,15 @@ module slx_seq
       SQ_FINISH: begin
         pc_d = 8'd1;
         if (finish_ready) begin
-          if (!finish_pass) begin
+          if (!check_ok_q) begin
             state_d = SQ_FAIL;
-          end else if (!(is_inv && (ct || invertible_q))) begin
-            state_d = handoff;
+          end else if (!inverse_check) begin
+            if (port_ready) state_d = chk_port_ok_i ? handoff : SQ_FAIL;
           end else if (!inverse_started_q) begin
             inverse_started_d = 1'b1;
           end else if (chk_inverse_done_i) begin
-            state_d = (chk_inverse_ok_i || unit_modulus || !invertible_q) ? handoff : SQ_FAIL;
+            state_d = (chk_port_ok_i && (chk_inverse_ok_i || unit_modulus || !invertible_q)) ?
+                handoff : SQ_FAIL;
           end
         end
         if (state_d == handoff) begin
@@ -692,8 +695,7 @@ module slx_seq
       6'(8'd61 - shift_residue) : 6'd0;
   assign chk_check_start_o = state_q == SQ_PASS && pass_q == PS_COEF && cpa_done_i;
   assign chk_sign_o = sign_r_q;
-  assign chk_inverse_start_o = finish_ready && finish_pass && is_inv && (ct || invertible_q) &&
-      !inverse_started_q;
+  assign chk_inverse_start_o = finish_ready && check_ok_q && inverse_check && !inverse_started_q;
   assign chk_coef_from_cm_o = swap;
   assign chk_inverse_k_o = k_q;
 
