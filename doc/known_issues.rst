@@ -11,8 +11,10 @@ Features not built
 - The key unit (``slx_key``) is not built. The key port is present and idle,
   and ``slx_ring`` completes every secret descriptor with KEY_ERROR. The key
   port rules of the interface specification (request IDs, timeout, one result
-  packet per request), zeroization after a secret job and design review rows
-  3, 6 (secret part), 11, 12 and 14 are untested.
+  packet per request), the zeroization of the staging and result slots and
+  design review rows 3, 6 (secret part), 11, 12 and 14 are untested. The
+  core's own zeroization is built and runs in the core tests with secret
+  job tokens.
 - Debug halt, step and state readout are not built. The debug window answers
   SLVERR unless debug is permitted and otherwise reads zero. The permission
   does not yet include the "no secret job on the selected core" term. Design
@@ -20,23 +22,33 @@ Features not built
 - ``make coverage`` does not exist, so line, branch and cover-point figures
   are not measured.
 
-Targets missed
---------------
+Upset campaign misses
+---------------------
 
-- Single-bit upsets (``make faults``, 1,000 uniform points plus 225 named
-  points, seed 1): at W = 64, 98.66% of the result-changing uniform upsets
-  are reported (295 of 299), against 99%. At W = 1,024 the figure is 99.84%
-  (625 of 626) and meets the target. The remaining misses:
+``make faults`` (1,000 uniform points plus 225 named points, seed 1) meets
+the 99% target at both widths since the residues are also folded at the
+core's result write port:
 
-  - Result words that pass the CPA output register, a lane register or the
-    word buffer after the checker's fold point are not checked, so an upset
-    there leaves the core with DONE and a wrong field.
-  - Upsets of delta, and of the control operation register, give a different
-    but valid Bezout pair or only a different iteration count and are not
-    reported, as the architecture expected.
-  - The job parity turns every upset of the held job token into FAULT, also
-    in fields that are no longer read, so some jobs that would have completed
-    correctly end as FAULT.
+=========  =====================  ====================
+W          Uniform points         Named points
+=========  =====================  ====================
+64         100.00% (339 of 339)   92.05% (162 of 176)
+1,024      99.84% (632 of 633)    87.43% (153 of 175)
+=========  =====================  ====================
+
+Every miss that is left is an upset of delta or of the zero flag of
+``slx_red``, which gives a different iteration count or a different but
+valid Bezout pair, as the architecture expected:
+
+- W = 64: 13 named points on ``ctl.delta_q`` and one on ``red.zero_q``. No
+  uniform point is missed.
+- W = 1,024: one uniform point (``ctl.delta_q`` bit 4 during ITER of a
+  constant-time XGCD, iteration count only) and 22 named points on
+  ``ctl.delta_q``.
+
+The campaign covers the core's flops only. The result RAM of ``slx_cpl`` and
+its read path to the AXI write data and the key port come after the port
+fold and are not covered by the residue check.
 
 Failing checks
 --------------
@@ -112,6 +124,16 @@ run.
 
 Weaknesses and open points
 --------------------------
+
+- The job parity turns every upset of the held job token into FAULT, also in
+  fields that are no longer read, so some jobs that would have completed
+  correctly end as FAULT.
+- An aborted secret job is handed over ``Z_core`` cycles after the core
+  stops it (up to 8 + 66 cycles at W = 2,048), because the zeroization comes
+  first.
+- The port fold adds a path from the address register of the CPA through the
+  weight rotation to the port residue registers. ``make synth`` has not been
+  rerun since, so its timing at 575 MHz is not measured.
 
 - The constant-time bound N_ct(w) = floor(1.75*w) is met exactly by the worst
   case at several small widths (w = 3, 4, 5, 6, 7, 9, 10, 11), so it has no

@@ -54,6 +54,8 @@ export -f run
       echo "$w $set resets +RESETS=4 +MAX=2000"
       echo "$w $set rerun +UPSET=1 +MAX=200"
       echo "$w $set fault +UPSET=2 +MAX=200"
+      echo "$w $set port_rerun +UPSET=1 +UPSET_PORT=1 +MAX=100"
+      echo "$w $set port_fault +UPSET=2 +UPSET_PORT=1 +MAX=100"
       echo "$w $set secret_ct +SECRET=1 +CT=1"
       echo "$w $set secret_abort +SECRET=1 +ABORT=1 +MAX=200"
       echo "$w $set secret_rerun +SECRET=1 +UPSET=1 +MAX=50"

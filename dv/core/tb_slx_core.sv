@@ -153,6 +153,7 @@ module tb_slx_core
   int unsigned show_limit;
   int unsigned watchdog_limit;
   int unsigned upset_runs;  // runs of each job whose u gets a flipped bit
+  int unsigned upset_port;  // XGCD jobs flip a word at the result port instead
   int unsigned secret_jobs;  // every job is secret
 
   // RANDOM NUMBERS
@@ -703,11 +704,21 @@ module tb_slx_core
   // UPSET
   // Bit 0 of u's sum flips in the hold after the reduction, so the final
   // coefficient of a0 is off by one and the Bezout identity cannot hold.
+  // With +UPSET_PORT, an XGCD job instead has bit 0 of the CPA output
+  // register flipped on the first word of its coefficient pass, after the
+  // lane fold and before the result port.
   always @(negedge clk) begin
-    if (taken != null && taken.upsets_done < taken.upsets &&
-        u_core.u_seq.state_q.name() == "SQ_POST_HOLD") begin
-      u_core.u_red.gen_bezout[0].u_var.sum_q[0] = !u_core.u_red.gen_bezout[0].u_var.sum_q[0];
-      taken.upsets_done++;
+    if (taken != null && taken.upsets_done < taken.upsets) begin
+      if (upset_port != 0 && taken.opcode == OpXgcd) begin
+        if (u_core.u_cpa.out_valid_q && u_core.u_cpa.write_q && u_core.u_cpa.count_q == '0 &&
+            u_core.u_cpa.pass_q == slx_core_pkg::PASS_COEF) begin
+          u_core.u_cpa.out_a_q[0] = !u_core.u_cpa.out_a_q[0];
+          taken.upsets_done++;
+        end
+      end else if (u_core.u_seq.state_q.name() == "SQ_POST_HOLD") begin
+        u_core.u_red.gen_bezout[0].u_var.sum_q[0] = !u_core.u_red.gen_bezout[0].u_var.sum_q[0];
+        taken.upsets_done++;
+      end
     end
   end
 
@@ -1018,6 +1029,7 @@ module tb_slx_core
     if (!$value$plusargs("SHOW=%d", show_limit)) show_limit = 5;
     if (!$value$plusargs("WDOG=%d", watchdog_limit)) watchdog_limit = 2000 + 8 * W;
     if (!$value$plusargs("UPSET=%d", upset_runs)) upset_runs = 0;
+    if (!$value$plusargs("UPSET_PORT=%d", upset_port)) upset_port = 0;
     if (!$value$plusargs("SECRET=%d", secret_jobs)) secret_jobs = 0;
     if (upset_runs > 2) $fatal(1, "+UPSET must be 0, 1 or 2");
     if (fixed_latency > 4) $fatal(1, "+LAT must be 0 (random) or 1 to 4");
