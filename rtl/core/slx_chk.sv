@@ -496,10 +496,15 @@ module slx_chk
   assign inverse_ok_o = inverse_ok_q;
 
   // ASSERTIONS
-  `SLX_ASSERT(
-      Zeroized,
-      zeroize_end_i |=> res_sum_q == '0 && res_carry_q == '0 && port_sum_q == '0 && port_carry_q == '0 && written_q == '0 && binary_q == '0 && digits_u_q == '0 && digits_m_q == '0 && times_a0_q == '0 && times_b0_q == '0 && product_sum_q == '0 && product_carry_q == '0 && resolved_q == '0 && low0_q == '0 && low1_q == '0 && high0_q == '0 && high1_q == '0 && exponent_q == '0 && !sign_q && state_q == CHK_IDLE,
-      clk_i, rst_ni)
+  logic state_cleared;
+
+  assign state_cleared = res_sum_q == '0 && res_carry_q == '0 && port_sum_q == '0 &&
+      port_carry_q == '0 && written_q == '0 && binary_q == '0 && digits_u_q == '0 &&
+      digits_m_q == '0 && times_a0_q == '0 && times_b0_q == '0 && product_sum_q == '0 &&
+      product_carry_q == '0 && resolved_q == '0 && low0_q == '0 && low1_q == '0 && high0_q == '0 &&
+      high1_q == '0 && exponent_q == '0 && !sign_q && state_q == CHK_IDLE;
+
+  `SLX_ASSERT(Zeroized, zeroize_end_i |=> state_cleared, clk_i, rst_ni)
   `SLX_ASSERT(PortsInStep, fold_valid_i[0] == fold_valid_i[1], clk_i, rst_ni)
   `SLX_ASSERT(StartWhenIdle, !(check_start_i || inverse_start_i) || state_q == CHK_IDLE, clk_i,
               rst_ni)

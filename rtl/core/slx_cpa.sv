@@ -345,10 +345,14 @@ module slx_cpa
   assign fold_word_o[1] = (pass_q == PASS_PRE) ? load_word_b_i : lane_word_b;
 
   // ASSERTIONS
-  `SLX_ASSERT(
-      Zeroized,
-      zeroize_end_i |=> previous_a_q == '0 && previous_b_q == '0 && out_a_q == '0 && out_b_q == '0 && !load_top_a_q && !load_top_b_q && !modulus_top_q && !sign_a_q && !sign_b_q && !unit_one_q && !unit_minus_q && bit_shift_q == '0 && !negate_q && !minus_a_q && !double_b_q && !modulus_a_q && unused_empty,
-      clk_i, rst_ni)
+  logic state_cleared;
+
+  assign state_cleared = previous_a_q == '0 && previous_b_q == '0 && out_a_q == '0 && out_b_q == '0 &&
+      !load_top_a_q && !load_top_b_q && !modulus_top_q && !sign_a_q && !sign_b_q && !unit_one_q &&
+      !unit_minus_q && bit_shift_q == '0 && !negate_q && !minus_a_q && !double_b_q &&
+      !modulus_a_q && unused_empty;
+
+  `SLX_ASSERT(Zeroized, zeroize_end_i |=> state_cleared, clk_i, rst_ni)
 
   // The buffer storage is read through the hierarchy, because the FIFO has
   // no port that shows it.

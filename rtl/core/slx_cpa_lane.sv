@@ -152,10 +152,13 @@ module slx_cpa_lane (
   assign word_o  = word_q;
 
   // ASSERTIONS
-  `SLX_ASSERT(
-      Zeroized,
-      zeroize_end_i |=> saved_q == '0 && pair_sum_q == '0 && pair_carry_q == '0 && !cin0_q && low0_q == '0 && low1_q == '0 && high0_q == '0 && high1_q == '0 && !cin1_q && !carry_q && word_q == '0,
-      clk_i, rst_ni)
+  logic state_cleared;
+
+  assign state_cleared = saved_q == '0 && pair_sum_q == '0 && pair_carry_q == '0 && !cin0_q &&
+      low0_q == '0 && low1_q == '0 && high0_q == '0 && high1_q == '0 && !cin1_q && !carry_q &&
+      word_q == '0;
+
+  `SLX_ASSERT(Zeroized, zeroize_end_i |=> state_cleared, clk_i, rst_ni)
   `SLX_ASSERT(FirstHasValid, !first_i || valid_i, clk_i, rst_ni)
   `SLX_ASSERT(LastHasValid, !last_i || valid_i, clk_i, rst_ni)
 

@@ -356,9 +356,11 @@ module slx_ctl
   assign delta_o = delta_q;
 
   // ASSERTIONS
-  `SLX_ASSERT(Zeroized,
-              zeroize_end_i |=> delta_q == '0 && !zero_seen_q && kb0_q == '0 && neg_vb0_q == '0,
-              clk_i, rst_ni)
+  logic state_cleared;
+
+  assign state_cleared = delta_q == '0 && !zero_seen_q && kb0_q == '0 && neg_vb0_q == '0;
+
+  `SLX_ASSERT(Zeroized, zeroize_end_i |=> state_cleared, clk_i, rst_ni)
   `SLX_ASSERT(OpOneHot, $onehot(op_q), clk_i, rst_ni)
   `SLX_ASSERT(NextOpOneHot, $onehot(op_d), clk_i, rst_ni)
   `SLX_ASSERT(NoUpdateAfterZero, !(cmd_i == CMD_ITER && zero_seen_q) || op_d[OpHold], clk_i, rst_ni)

@@ -305,10 +305,12 @@ module slx_red
   end
 
   // ZEROIZATION
-  `SLX_ASSERT(
-      Zeroized,
-      zeroize_end_i |=> a0_q == '0 && b0_q == '0 && a3_q == '0 && b3_q == '0 && ab_sum_q == '0 && ab_carry_q == '0 && bz_sum_q == '0 && bz_carry_q == '0 && zero_q == '0,
-      clk_i, rst_ni)
+  logic state_cleared;
+
+  assign state_cleared = a0_q == '0 && b0_q == '0 && a3_q == '0 && b3_q == '0 && ab_sum_q == '0 &&
+      ab_carry_q == '0 && bz_sum_q == '0 && bz_carry_q == '0 && zero_q == '0;
+
+  `SLX_ASSERT(Zeroized, zeroize_end_i |=> state_cleared, clk_i, rst_ni)
 
 `ifdef SLX_BOUND_CHECK
   // BOUND CHECK, simulation at small W only

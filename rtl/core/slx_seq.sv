@@ -754,12 +754,22 @@ module slx_seq
   `SLX_ASSERT(WordsOnlyWhenStreaming, !word_valid_i || stream_q, clk_i, rst_ni)
   `SLX_ASSERT(CopiesAgree, count1_q == count2_q && zero1_q == zero2_q && iter1_q == iter2_q, clk_i,
               rst_ni)
-  `SLX_ASSERT(
-      Zeroized,
-      zeroize_end_o |=> job_q.power == '0 && !job_q.swap && job_q.bitlen_a == '0 && job_q.bitlen_b == '0 && !sign_r_q && !invertible_q && !sign_c_q && source_q == '0 && k_q == '0 && count1_q == '0 && iter1_q == '0 && !zero1_q && result_q.iterations == '0,
-      clk_i, rst_ni)
-  `SLX_ASSERT(SecretZeroizedFirst, !(res_done_valid_o && job_q.job.secret) || $past
-              (state_q == SQ_ZERO || state_q == SQ_RESULT), clk_i, rst_ni)
+
+  logic state_cleared;
+
+  assign state_cleared = job_q.power == '0 && !job_q.swap && job_q.bitlen_a == '0 &&
+      job_q.bitlen_b == '0 && !sign_r_q && !invertible_q && !sign_c_q && source_q == '0 &&
+      k_q == '0 && count1_q == '0 && iter1_q == '0 && !zero1_q && result_q.iterations == '0;
+
+  `SLX_ASSERT(Zeroized, zeroize_end_o |=> state_cleared, clk_i, rst_ni)
+
+  logic zeroized_first;
+
+  assign zeroized_first = !(job_q.job.secret && state_d == SQ_RESULT) || state_q == SQ_ZERO ||
+      state_q == SQ_RESULT;
+
+  `SLX_ASSERT(SecretZeroizedFirst, zeroized_first, clk_i, rst_ni)
+
   `SLX_ASSERT(ReleaseWithResult, !release_o || (res_done_valid_o && res_done_ready_i), clk_i,
               rst_ni)
 
