@@ -13,4 +13,5 @@ rtl/top/slx_stage.sv
 rtl/top/slx_cpl_irq.sv
 rtl/top/slx_cpl_reorder.sv
 rtl/top/slx_cpl.sv
+rtl/top/slx_key.sv
 rtl/top/slx_top.sv

@@ -5,6 +5,7 @@ module slx_fifo #(
     parameter int unsigned Width = 8,
     parameter int unsigned Depth = 4,  // power of two, at least 2
     parameter type T = logic [Width-1:0],
+    parameter bit ZeroOnPop = 1'b0,  // clear an entry as it leaves
     localparam int unsigned CountBits = $clog2(Depth + 1)
 ) (
     input logic clk_i,
@@ -77,6 +78,7 @@ module slx_fifo #(
 
   always_ff @(posedge clk_i) begin
     if (push && !clear_i) storage_q[write_ptr_q[PtrBits-1:0]] <= push_data_i;
+    if (ZeroOnPop && pop) storage_q[read_ptr_q[PtrBits-1:0]] <= '0;
   end
 
   assign pop_data_o = storage_q[read_ptr_q[PtrBits-1:0]];

@@ -17,6 +17,11 @@ package slx_pkg;
 
   localparam int unsigned IdMagic = 32'h534C_5847;
 
+  // KEY PORT
+  localparam int unsigned KeyIdBits = 4;
+  localparam int unsigned KeyIds = 1 << KeyIdBits;
+  localparam int unsigned KeyWordsBits = 6;  // words per operand, ceil(w/64)
+
   // OPCODES AND MODES
   typedef enum logic [3:0] {
     OP_XGCD = 4'd1,
@@ -72,6 +77,8 @@ package slx_pkg;
     logic irq;
     logic [WidthBits-1:0] width;
     logic [31:0] key_handle;
+    logic key_valid;  // a key request ID was issued for this job
+    logic [KeyIdBits-1:0] key_id;
     logic [63:0] tag;
     logic [63:0] a_addr;
     logic [63:0] b_addr;

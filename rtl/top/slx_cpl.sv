@@ -24,6 +24,15 @@ module slx_cpl #(
     input  slx_pkg::slx_result_t [NUM_CORES-1:0]         res_done_i,
     output logic                 [NUM_CORES-1:0]         res_done_ready_o,
 
+    // secret results for the key port
+    output logic                                          key_valid_o,
+    input  logic                                          key_ready_i,
+    output logic                                          key_id_valid_o,
+    output logic                 [slx_pkg::KeyIdBits-1:0] key_id_o,
+    output logic                 [                  63:0] key_data_o,
+    output logic                                          key_last_o,
+    output slx_pkg::slx_status_e                          key_status_o,
+
     // error path from slx_ring
     input  logic              err_valid_i,
     input  slx_pkg::slx_job_t err_job_i,
@@ -62,7 +71,12 @@ module slx_cpl #(
   /* verilator lint_off PINCONNECTEMPTY */
 
   localparam int unsigned SlotBeatBits = RA - 1;  // beats of one slot, two words each
-  localparam int unsigned BankDepth = 2 << SlotBeatBits;  // two slots
+  localparam int unsigned SlotDepth = 1 << SlotBeatBits;
+  localparam int unsigned BankDepth = 2 * SlotDepth;  // sweep length
+  localparam int unsigned ZeroRows = 3 * FW / 2;  // rows a result can occupy
+  localparam int unsigned ZeroBits = $clog2(ZeroRows + 1);
+  localparam int unsigned KeyDepth = 4;
+  localparam int unsigned PacketBits = 7;  // words of one key packet, up to 3*FW
   localparam int unsigned FieldStride = FW / 2;  // beats from one field to the next
   localparam int unsigned CoreIdxBits = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
   localparam int unsigned CtxIdxBits = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
@@ -71,10 +85,12 @@ module slx_cpl #(
   localparam int unsigned JobDepth = 4;
   localparam int unsigned DataDepth = 4;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SLOT_FREE,
     SLOT_FULL,
-    SLOT_ISSUED  // write accepted, data still to be read out
+    SLOT_ISSUED,  // write accepted, data still to be read out
+    SLOT_KEY,     // words going to the key port
+    SLOT_ZERO     // secret result being cleared
   } slot_state_e;
 
   typedef struct packed {
@@ -83,7 +99,20 @@ module slx_cpl #(
     logic [AddrBits-1:0] res_addr;
     logic [FieldBeatBits-1:0] field_beats;
     logic three;  // three fields (XGCD), else one (INV)
+    logic key_id_valid;
+    logic [KeyIdBits-1:0] key_id;
+    slx_status_e key_status;  // full status, operand-derived ones included
+    logic key_data;  // the slot holds result fields
+    logic [PacketBits-1:0] key_words;
   } slot_info_t;
+
+  typedef struct packed {
+    logic id_valid;
+    logic [KeyIdBits-1:0] id;
+    logic [63:0] data;
+    logic last;
+    slx_status_e status;
+  } key_word_t;
 
   typedef struct packed {
     logic is_record;
@@ -159,6 +188,8 @@ module slx_cpl #(
   slot_info_t [NUM_CORES-1:0] done_info;
   logic [NUM_CORES-1:0] head_write;
   logic [NUM_CORES-1:0] head_nowrite;
+  logic [NUM_CORES-1:0] head_key;
+  logic [NUM_CORES-1:0][1:0] key_pending_q;  // secret result not yet sent and cleared
   slot_info_t [NUM_CORES-1:0] head_info;
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_slot
@@ -180,8 +211,14 @@ module slx_cpl #(
       record.iterations = result.job.secret ? '0 : result.iterations;
     end
 
-    // A secret result is meant for the key port, which is not connected here
-    // yet, so it leaves no memory write and the slot drains to its record.
+    logic [FieldBeatBits-1:0] field_beats;
+    logic [PacketBits-1:0] full_words;
+
+    assign field_beats = FieldBeatBits'((13'(result.job.width) + 13'd129) >> 7);
+    assign full_words = (result.job.opcode != OP_INV) ? PacketBits'(6 * field_beats) :
+                                                         PacketBits'(2 * field_beats);
+
+    // A secret result goes to the key port and never to memory.
     assign done_info[c] = '{
             entry: '{
                 ctx: result.job.ctx,
@@ -191,13 +228,20 @@ module slx_cpl #(
             },
             write: result.write_data && !result.job.secret,
             res_addr: result.job.res_addr,
-            field_beats: FieldBeatBits'((13'(result.job.width) + 13'd129) >> 7),
-            three: (result.job.opcode != OP_INV)
+            field_beats: field_beats,
+            three: (result.job.opcode != OP_INV),
+            key_id_valid: result.job.key_valid,
+            key_id: result.job.key_id,
+            key_status: result.status,
+            key_data: result.write_data,
+            key_words: (result.write_data || result.job.ct) ? full_words : PacketBits'(1)
         };
 
     assign head_info[c] = info_q[c][drain_q[c]];
     assign head_write[c] = (state_q[c][drain_q[c]] == SLOT_FULL) && head_info[c].write;
-    assign head_nowrite[c] = (state_q[c][drain_q[c]] == SLOT_FULL) && !head_info[c].write;
+    assign head_key[c] = (state_q[c][drain_q[c]] == SLOT_FULL) && key_pending_q[c][drain_q[c]];
+    assign head_nowrite[c] = (state_q[c][drain_q[c]] == SLOT_FULL) && !head_info[c].write &&
+                             !key_pending_q[c][drain_q[c]];
 
     always_ff @(posedge clk_i) begin
       if (done_take[c]) info_q[c][fill_q[c]] <= done_info[c];
@@ -360,7 +404,10 @@ module slx_cpl #(
   logic wr_take;
   logic [$clog2(JobDepth + 1)-1:0] job_count;
   logic job_ready;
+  // Only the memory fields of the head slot are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
   slot_info_t write_info;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   slx_rr_pick #(
       .N(NUM_CORES)
@@ -480,13 +527,14 @@ module slx_cpl #(
   logic pending_q;
   logic pending_record_q;
   logic [CoreIdxBits-1:0] pending_core_q;
+  logic pending_slot_q;
   slx_record_t pending_data_q;
   logic beat_issue;
   logic ram_read;
   logic field_end;
   logic job_end;
   logic [SlotBeatBits-1:0] read_beat;
-  logic [NUM_CORES-1:0][DataBits-1:0] ram_beat;
+  logic [NUM_CORES-1:0][1:0][DataBits-1:0] ram_beat;
   logic [DataBits-1:0] data_in;
   logic data_ready;
 
@@ -524,11 +572,13 @@ module slx_cpl #(
     if (beat_issue) begin
       pending_record_q <= job_head.is_record;
       pending_core_q   <= job_head.core;
+      pending_slot_q   <= job_head.slot;
       pending_data_q   <= job_head.record;
     end
   end
 
-  assign data_in = pending_record_q ? DataBits'(pending_data_q) : ram_beat[pending_core_q];
+  assign data_in = pending_record_q ? DataBits'(pending_data_q) :
+                                      ram_beat[pending_core_q][pending_slot_q];
 
   slx_fifo #(
       .Depth(DataDepth),
@@ -548,6 +598,155 @@ module slx_cpl #(
       .empty_o     ()
   );
 
+  // KEY PACKETS
+  // One packet at a time. The slot is cleared once its last word has left
+  // the word FIFO, which clears its own entries as they go.
+  logic [CoreIdxBits-1:0] key_last_q;
+  logic [CoreIdxBits-1:0] key_pick;
+  logic key_found;
+  logic key_start;
+  logic key_active_q;
+  logic [CoreIdxBits-1:0] key_core_q;
+  logic key_slot_q;
+  // Only the key fields of the slot are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_info_t key_info_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0] key_field_q;
+  logic [FieldBeatBits:0] key_word_q;  // word within the field
+  logic [PacketBits-1:0] key_left_q;
+  logic key_issue;
+  logic key_end;
+  logic key_pend_q;
+  logic key_pend_last_q;
+  logic key_pend_bank_q;
+  logic [$clog2(KeyDepth + 1)-1:0] key_count;
+  logic key_fifo_ready;
+  logic key_fifo_empty;
+  key_word_t key_in;
+  key_word_t key_out;
+  logic [SlotBeatBits-1:0] key_row;
+  logic [63:0] key_ram_word;
+
+  slx_rr_pick #(
+      .N(NUM_CORES)
+  ) u_key_pick (
+      .request_i(head_key),
+      .last_i   (key_last_q),
+      .found_o  (key_found),
+      .index_o  (key_pick)
+  );
+
+  assign key_start = !key_active_q && key_found;
+  assign key_issue = key_active_q && (key_left_q != '0) &&
+                     (32'(key_count) + 32'(key_pend_q) < KeyDepth);
+  assign key_end = key_active_q && (key_left_q == '0) && !key_pend_q && key_fifo_empty;
+  assign key_row = SlotBeatBits'(key_field_q) * SlotBeatBits'(FieldStride) +
+                   SlotBeatBits'(key_word_q >> 1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_last_q   <= CoreIdxBits'(NUM_CORES - 1);
+      key_active_q <= 1'b0;
+      key_left_q   <= '0;
+      key_pend_q   <= 1'b0;
+    end else begin
+      key_pend_q <= key_issue;
+      if (key_start) begin
+        key_last_q   <= key_pick;
+        key_active_q <= 1'b1;
+        key_left_q   <= head_info[key_pick].key_words;
+      end else if (key_end) begin
+        key_active_q <= 1'b0;
+      end else if (key_issue) begin
+        key_left_q <= key_left_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (key_start) begin
+      key_core_q  <= key_pick;
+      key_slot_q  <= drain_q[key_pick];
+      key_info_q  <= head_info[key_pick];
+      key_field_q <= '0;
+      key_word_q  <= '0;
+    end else if (key_issue) begin
+      if (key_word_q == {key_info_q.field_beats, 1'b0} - 1'b1) begin
+        key_field_q <= key_field_q + 1'b1;
+        key_word_q  <= '0;
+      end else begin
+        key_word_q <= key_word_q + 1'b1;
+      end
+    end
+    key_pend_last_q <= key_left_q == PacketBits'(1);
+    key_pend_bank_q <= key_word_q[0];
+  end
+
+  assign key_ram_word = ram_beat[key_core_q][key_slot_q][64*key_pend_bank_q+:64];
+
+  assign key_in = '{
+          id_valid: key_info_q.key_id_valid,
+          id: key_info_q.key_id,
+          data: key_info_q.key_data ? key_ram_word : 64'd0,
+          last: key_pend_last_q,
+          status: key_info_q.key_status
+      };
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  slx_fifo #(
+      .Depth    (KeyDepth),
+      .T        (key_word_t),
+      .ZeroOnPop(1'b1)
+  ) u_key_words (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(key_pend_q),
+      .push_ready_o(key_fifo_ready),
+      .push_data_i (key_in),
+      .pop_valid_o (key_valid_o),
+      .pop_ready_i (key_ready_i),
+      .pop_data_o  (key_out),
+      .count_o     (key_count),
+      .full_o      (),
+      .empty_o     (key_fifo_empty)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign key_id_valid_o = key_out.id_valid;
+  assign key_id_o = key_out.id;
+  assign key_data_o = key_out.data;
+  assign key_last_o = key_out.last;
+  assign key_status_o = key_out.status;
+
+  // SLOT CLEARING
+  logic [NUM_CORES-1:0][1:0][ZeroBits-1:0] zero_count_q;
+  logic [NUM_CORES-1:0][1:0] zero_end;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        zero_end[c][k] = (state_q[c][k] == SLOT_ZERO) && (zero_count_q[c][k] == ZeroBits'(ZeroRows));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_count_q  <= '0;
+      key_pending_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        for (int unsigned k = 0; k < 2; k++) begin
+          zero_count_q[c][k] <= (state_q[c][k] == SLOT_ZERO) ? zero_count_q[c][k] + 1'b1 : '0;
+          if (done_take[c] && fill_q[c] == 1'(k)) key_pending_q[c][k] <= res_done_i[c].job.secret;
+          if (zero_end[c][k]) key_pending_q[c][k] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // SLOT UPDATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -559,6 +758,15 @@ module slx_cpl #(
         if (done_take[c]) begin
           state_q[c][fill_q[c]] <= SLOT_FULL;
           fill_q[c] <= !fill_q[c];
+        end
+        if (key_start && 32'(key_pick) == c) begin
+          state_q[c][drain_q[c]] <= SLOT_KEY;
+        end
+        if (key_end && 32'(key_core_q) == c) begin
+          state_q[c][key_slot_q] <= SLOT_ZERO;
+        end
+        for (int unsigned k = 0; k < 2; k++) begin
+          if (zero_end[c][k]) state_q[c][k] <= SLOT_FULL;
         end
         if (load_result && 32'(write_core) == c) begin
           state_q[c][drain_q[c]] <= SLOT_ISSUED;
@@ -576,39 +784,61 @@ module slx_cpl #(
   end
 
   // RESULT RAM
-  // Two 64-bit banks per core hold the even and odd words, so a beat is read
-  // in one access while the core writes single words.
+  // Two 64-bit banks per slot hold the even and odd words, so a beat is read
+  // in one access while the core writes single words. Each slot has its own
+  // banks, so one slot is cleared while the core fills the other.
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_ram
-    for (genvar b = 0; b < 2; b++) begin : gen_bank
-      logic write;
-      logic [RA-1:0] write_addr;
-      logic [63:0] write_data;
+    for (genvar k = 0; k < 2; k++) begin : gen_slot
+      for (genvar b = 0; b < 2; b++) begin : gen_bank
+        logic write;
+        logic [SlotBeatBits-1:0] write_addr;
+        logic [63:0] write_data;
+        logic read;
+        logic [SlotBeatBits-1:0] read_addr;
 
-      always_comb begin
-        if (!clear_done_q) begin
-          write = 1'b1;
-          write_addr = sweep_addr_q;
-          write_data = '0;
-        end else begin
-          write = res_wr_valid_i[c] && (res_wr_addr_i[c][0] == 1'(b));
-          write_addr = {fill_q[c], res_wr_addr_i[c][RA-1:1]};
+        always_comb begin
+          write = 1'b0;
+          write_addr = res_wr_addr_i[c][RA-1:1];
           write_data = res_wr_data_i[c];
+          read = 1'b0;
+          read_addr = read_beat;
+          if (!clear_done_q) begin
+            write = 1'b1;
+            write_addr = SlotBeatBits'(sweep_addr_q);
+            write_data = '0;
+            read = (32'(sweep_addr_q) >= SlotDepth);
+            read_addr = '0;
+          end else if (state_q[c][k] == SLOT_ZERO) begin
+            write = (zero_count_q[c][k] < ZeroBits'(ZeroRows));
+            write_addr = SlotBeatBits'(zero_count_q[c][k]);
+            write_data = '0;
+            read = zero_end[c][k];
+            read_addr = '0;
+          end else begin
+            write = res_wr_valid_i[c] && (fill_q[c] == 1'(k)) && (res_wr_addr_i[c][0] == 1'(b));
+            if (key_issue && key_info_q.key_data && 32'(key_core_q) == c && key_slot_q == 1'(k)) begin
+              read = (key_word_q[0] == 1'(b));
+              read_addr = key_row;
+            end else begin
+              read = ram_read && (32'(job_head.core) == c) && (job_head.slot == 1'(k));
+            end
+          end
         end
-      end
 
-      slx_ram_1r1w #(
-          .Width(64),
-          .Depth(BankDepth)
-      ) u_bank (
-          .clk_i       (clk_i),
-          .rst_ni      (rst_ni),
-          .write_i     (write),
-          .write_addr_i(write_addr),
-          .write_data_i(write_data),
-          .read_i      (ram_read && (32'(job_head.core) == c)),
-          .read_addr_i ({job_head.slot, read_beat}),
-          .read_data_o (ram_beat[c][64*b+:64])
-      );
+        slx_ram_1r1w #(
+            .Width(64),
+            .Depth(SlotDepth)
+        ) u_bank (
+            .clk_i       (clk_i),
+            .rst_ni      (rst_ni),
+            .write_i     (write),
+            .write_addr_i(write_addr),
+            .write_data_i(write_data),
+            .read_i      (read),
+            .read_addr_i (read_addr),
+            .read_data_o (ram_beat[c][k][64*b+:64])
+        );
+      end
     end
   end
 
@@ -815,6 +1045,34 @@ module slx_cpl #(
   `SLX_ASSERT_HANDSHAKE(ErrorJobStable, err_valid_i, err_ready_o, err_job_i, clk_i, rst_ni)
   `SLX_ASSERT_HANDSHAKE(RequestStable, wr_req_valid_o, wr_req_ready_i, wr_req_o, clk_i, rst_ni)
   `SLX_ASSERT_HANDSHAKE(DataStable, wr_data_valid_o, wr_data_ready_i, wr_data_o, clk_i, rst_ni)
+  `SLX_ASSERT(KeyWordFits, !key_pend_q || key_fifo_ready, clk_i, rst_ni)
+  `SLX_ASSERT(KeyReadsSecret, !key_start || head_info[key_pick].write == 1'b0, clk_i, rst_ni)
+  `SLX_ASSERT(NoReadOfKeySlot, !(ram_read && state_q[job_head.core][job_head.slot] != SLOT_ISSUED),
+              clk_i, rst_ni)
+  `SLX_ASSERT_HANDSHAKE(KeyWordStable, key_valid_o, key_ready_i, key_out, clk_i, rst_ni)
+
+`ifndef SLX_RAM_MACRO
+  // Every row and output register of a secret slot is zero once its clearing ends.
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_clear_check
+    for (genvar k = 0; k < 2; k++) begin : gen_slot
+      logic [1:0] bank_clear;
+
+      for (genvar b = 0; b < 2; b++) begin : gen_bank
+        always_comb begin
+          bank_clear[b] = (gen_ram[c].gen_slot[k].gen_bank[b].u_bank.read_data_o == '0);
+          for (int row = 0; row < SlotDepth; row++) begin
+            if (gen_ram[c].gen_slot[k].gen_bank[b].u_bank.storage_q[row] != '0) begin
+              bank_clear[b] = 1'b0;
+            end
+          end
+        end
+      end
+
+      `SLX_ASSERT(SlotCleared, zero_end[c][k] |=> &bank_clear, clk_i, rst_ni)
+    end
+  end
+`endif
+
   `SLX_ASSERT(QuietUntilSwept, clear_done_q || (res_slot_ready_o == '0 && !err_ready_o), clk_i,
               1'b1)
 `endif

@@ -29,6 +29,7 @@ module slx_ring
     output logic     [NUM_CORES-1:0] disp_valid_o,
     output slx_job_t                 disp_job_o,
     input  logic     [NUM_CORES-1:0] disp_ready_i,
+    input  logic     [NUM_CORES-1:0] core_halted_i,
 
     output logic     err_valid_o,
     output slx_job_t err_job_o,
@@ -431,10 +432,8 @@ module slx_ring
 
   assign head_aborting = |(abort_o & ctx_onehot(head.meta.ctx));
 
-  // Secret jobs end as KEY_ERROR because no key port is attached yet.
   always_comb begin
     head_status = check_status;
-    if (check_status == ST_DONE && head.desc.secret) head_status = ST_KEY_ERROR;
     if (head.read_error) head_status = ST_DESC_ERROR;
     if (head_aborting) head_status = ST_ABORTED;
   end
@@ -449,6 +448,8 @@ module slx_ring
     head_job.irq = head.desc.irq;
     head_job.width = head.desc.width;
     head_job.key_handle = head.desc.key_handle;
+    head_job.key_valid = 1'b0;
+    head_job.key_id = '0;
     head_job.tag = head.desc.tag;
     head_job.a_addr = head.desc.a_addr;
     head_job.b_addr = head.desc.b_addr;
@@ -489,7 +490,8 @@ module slx_ring
 
   assign disp_fire  = |(disp_valid_q & disp_ready_i);
   assign disp_open  = !(|disp_valid_q) || disp_fire;
-  assign core_avail = disp_ready_i & ~disp_valid_q;
+  // A halted core may still take an open job, never a secret one.
+  assign core_avail = disp_ready_i & ~disp_valid_q & ~(head.desc.secret ? core_halted_i : '0);
 
   always_comb begin
     core_above = '0;
@@ -543,6 +545,8 @@ module slx_ring
   `SLX_ASSERT_HANDSHAKE(ErrStable, err_valid_o, err_ready_i, err_job_o, clk_i, rst_ni)
   `SLX_ASSERT(DispOneHot, $onehot0(disp_valid_o), clk_i, rst_ni)
   `SLX_ASSERT(DispValidJob, |disp_valid_o |-> disp_job_o.status == ST_DONE, clk_i, rst_ni)
+  `SLX_ASSERT(SecretNotHalted, pop_to_disp && head_job.secret |-> !(|(core_pick & core_halted_i)),
+              clk_i, rst_ni)
   `SLX_ASSERT(ErrInvalidJob, err_valid_o |-> err_job_o.status != ST_DONE, clk_i, rst_ni)
   `SLX_ASSERT(MetaRoom, pick_fire |-> meta_ready, clk_i, rst_ni)
   `SLX_ASSERT(BeatOwned, desc_arrive |-> meta_valid && fetched_ready, clk_i, rst_ni)

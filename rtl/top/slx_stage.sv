@@ -13,12 +13,30 @@ module slx_stage
     input logic rst_ni,
 
     output logic clear_done_o,
+    output logic secret_o,
 
     input  logic     disp_valid_i,
     input  slx_job_t disp_job_i,
     output logic     disp_ready_o,
 
     input logic [NUM_CTX-1:0] abort_i,
+
+    output logic                    key_req_valid_o,
+    output logic                    key_req_slot_o,
+    output logic [     CtxBits-1:0] key_req_ctx_o,
+    output logic [            31:0] key_req_handle_o,
+    output logic [KeyWordsBits-1:0] key_req_words_o,
+    input  logic                    key_grant_i,
+    input  logic [   KeyIdBits-1:0] key_grant_id_i,
+
+    input  logic                    key_word_valid_i,
+    output logic                    key_word_ready_o,
+    input  logic                    key_word_slot_i,
+    input  logic                    key_word_operand_i,
+    input  logic [KeyWordsBits-1:0] key_word_index_i,
+    input  logic [    WordBits-1:0] key_word_data_i,
+    input  logic                    key_word_last_i,     // final word of the operand
+    input  logic [             1:0] key_fail_i,
 
     output logic         rd_req_valid_o,
     output dma_rd_req_t  rd_req_o,
@@ -42,8 +60,8 @@ module slx_stage
   localparam int unsigned Operands = 2;  // 0 is A, 1 is B
   localparam int unsigned BeatsMax = (W + BeatBits - 1) / BeatBits;
   localparam int unsigned WordsMax = (W + WordBits - 1) / WordBits;
-  localparam int unsigned Depth = Slots * BeatsMax;  // words in each bank
-  localparam int unsigned BankAddrBits = $clog2(Depth);
+  localparam int unsigned BankAddrBits = (BeatsMax > 1) ? $clog2(BeatsMax) : 1;
+  localparam int unsigned ZeroBits = $clog2(BeatsMax + 1);
   localparam int unsigned BeatIndexBits = (BeatsMax > 1) ? $clog2(BeatsMax) : 1;
   localparam int unsigned LaneBits = $clog2(BeatBits);
   localparam int unsigned ShiftBits = $clog2(WordBits);
@@ -63,7 +81,8 @@ module slx_stage
     SLOT_FINISH,  // both operands in, bit lengths being formed
     SLOT_READY,   // offered to the core
     SLOT_TAKEN,
-    SLOT_DRAIN    // released, read beats still to come
+    SLOT_DRAIN,   // released, read beats still to come
+    SLOT_ZERO     // released secret slot being cleared
   } slot_state_e;
 
   // one operand beat on its way into a slot
@@ -74,6 +93,8 @@ module slx_stage
     logic [BeatBits-1:0] data;
     logic error;
     logic last;
+    logic key;  // operand word from the key port
+    logic [1:0] halves;  // written halves, odd and even
   } fill_beat_t;
 
   function automatic logic [WidthBits-1:0] beats_of(input logic [WidthBits-1:0] width);
@@ -97,6 +118,8 @@ module slx_stage
   logic [Slots-1:0][Operands-1:0] complete_d, complete_q;
   logic [Slots-1:0][Operands-1:0] nonzero_d, nonzero_q;
   logic [Slots-1:0][Operands-1:0] range_d, range_q;
+  logic [Slots-1:0] key_wait_d, key_wait_q;  // secret slot waiting for its key request
+  logic [ZeroBits-1:0] zero_count_q[Slots];
 
   // operand statistics and the staged results
   logic [PowerBits-1:0] low_q[Slots][Operands];  // trailing zeros
@@ -147,6 +170,30 @@ module slx_stage
     older_d = older_q;
     if (dispatch) begin
       older_d = (slot_state_q[!disp_slot] != SLOT_FREE) ? !disp_slot : disp_slot;
+    end
+  end
+
+  // KEY REQUESTS
+  logic [Slots-1:0] wants_key;
+  logic key_slot;
+
+  always_comb begin
+    for (int s = 0; s < Slots; s++) begin
+      wants_key[s] = key_wait_q[s] && (slot_state_q[s] == SLOT_LOAD) && !aborted[s];
+    end
+  end
+
+  assign key_slot = (wants_key[0] && wants_key[1]) ? older_q : wants_key[1];
+  assign key_req_valid_o = |wants_key;
+  assign key_req_slot_o = key_slot;
+  assign key_req_ctx_o = slot_job_q[key_slot].ctx;
+  assign key_req_handle_o = slot_job_q[key_slot].key_handle;
+  assign key_req_words_o = KeyWordsBits'(words_of(slot_job_q[key_slot].width));
+
+  always_comb begin
+    secret_o = 1'b0;
+    for (int s = 0; s < Slots; s++) begin
+      secret_o |= (slot_state_q[s] != SLOT_FREE) && slot_job_q[s].secret;
     end
   end
 
@@ -206,30 +253,52 @@ module slx_stage
   assign rd_req_o = rd_req_q;
 
   // BEAT INTAKE
-  // Every operand beat enters through this register.
+  // Every operand beat and key word enters through this register. Read beats
+  // cannot wait, so a key word yields to them.
   logic beat_mine;
+  logic key_take;
   logic beat_valid_q;
+  fill_beat_t beat_d;
   fill_beat_t beat_q;
 
   assign beat_mine = rd_beat_valid_i && (rd_beat_i.client == ClientBits'(ClientId));
+  assign key_word_ready_o = !beat_mine;
+  assign key_take = key_word_valid_i && !beat_mine;
+
+  // A key word is placed in its half of a beat. The final word of an operand
+  // with an odd word count also clears the upper half, which the funnel shift reads.
+  always_comb begin
+    beat_d = '0;
+    if (beat_mine) begin
+      beat_d.slot = rd_beat_i.tag[1];
+      beat_d.operand = rd_beat_i.tag[0];
+      beat_d.index = BeatIndexBits'(rd_beat_i.beat);
+      beat_d.data = rd_beat_i.data;
+      beat_d.error = rd_beat_i.error;
+      beat_d.last = rd_beat_i.last;
+      beat_d.halves = 2'b11;
+    end else if (key_take) begin
+      beat_d.slot = key_word_slot_i;
+      beat_d.operand = key_word_operand_i;
+      beat_d.index = BeatIndexBits'(key_word_index_i >> 1);
+      beat_d.data = key_word_index_i[0] ? {key_word_data_i, WordBits'(0)} :
+                                          {WordBits'(0), key_word_data_i};
+      beat_d.last = key_word_last_i;
+      beat_d.key = 1'b1;
+      beat_d.halves = key_word_index_i[0] ? 2'b10 : {key_word_last_i, 1'b1};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_valid_q <= 1'b0;
     end else begin
-      beat_valid_q <= beat_mine;
+      beat_valid_q <= beat_mine || key_take;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (beat_mine) begin
-      beat_q.slot <= rd_beat_i.tag[1];
-      beat_q.operand <= rd_beat_i.tag[0];
-      beat_q.index <= BeatIndexBits'(rd_beat_i.beat);
-      beat_q.data <= rd_beat_i.data;
-      beat_q.error <= rd_beat_i.error;
-      beat_q.last <= rd_beat_i.last;
-    end
+    beat_q <= beat_d;
   end
 
   // BEAT SCAN
@@ -281,7 +350,10 @@ module slx_stage
   end
 
   always_ff @(posedge clk_i) begin
-    if (beat_valid_q) begin
+    if (!beat_valid_q) begin
+      stat_low_q  <= '0;
+      stat_high_q <= '0;
+    end else begin
       stat_slot_q <= beat_q.slot;
       stat_operand_q <= beat_q.operand;
       stat_index_q <= beat_q.index;
@@ -307,12 +379,16 @@ module slx_stage
     for (int s = 0; s < Slots; s++) begin
       slot_state_d[s] = slot_state_q[s];
       op_status_d[s] = op_status_q[s];
+      key_wait_d[s] = key_wait_q[s];
       pending_d[s] = pending_q[s];
       inflight_d[s] = inflight_q[s];
       complete_d[s] = complete_q[s];
       nonzero_d[s] = nonzero_q[s];
       range_d[s] = range_q[s];
 
+      if (key_grant_i && key_slot == 1'(s)) begin
+        key_wait_d[s] = 1'b0;
+      end
       if (req_load && req_slot == 1'(s)) begin
         pending_d[s][req_operand]  = 1'b0;
         inflight_d[s][req_operand] = 1'b1;
@@ -326,14 +402,19 @@ module slx_stage
           if (dispatch && disp_slot == 1'(s)) begin
             slot_state_d[s] = SLOT_LOAD;
             op_status_d[s] = ST_DONE;
-            pending_d[s] = '1;
+            pending_d[s] = disp_job_i.secret ? '0 : '1;
+            key_wait_d[s] = disp_job_i.secret;
             complete_d[s] = '0;
             nonzero_d[s] = '0;
             range_d[s] = '0;
           end
         end
         SLOT_LOAD: begin
-          if (stat_counts && stat_slot_q == 1'(s)) begin
+          if (key_fail_i[s] && op_status_q[s] == ST_DONE) begin
+            slot_state_d[s] = SLOT_READY;
+            op_status_d[s]  = ST_KEY_ERROR;
+            key_wait_d[s]   = 1'b0;
+          end else if (stat_counts && stat_slot_q == 1'(s)) begin
             if (stat_error_q) begin
               slot_state_d[s] = SLOT_READY;
               op_status_d[s] = ST_READ_ERROR;
@@ -364,7 +445,13 @@ module slx_stage
         end
         SLOT_TAKEN: begin
           if (release_i) begin
-            slot_state_d[s] = (|inflight_q[s]) ? SLOT_DRAIN : SLOT_FREE;
+            slot_state_d[s] = slot_job_q[s].secret ? SLOT_ZERO :
+                              (|inflight_q[s]) ? SLOT_DRAIN : SLOT_FREE;
+          end
+        end
+        SLOT_ZERO: begin
+          if (zero_count_q[s] == ZeroBits'(BeatsMax)) begin
+            slot_state_d[s] = SLOT_FREE;
           end
         end
         SLOT_DRAIN: begin
@@ -380,6 +467,7 @@ module slx_stage
         slot_state_d[s] = SLOT_READY;
         op_status_d[s] = ST_ABORTED;
         pending_d[s] = '0;
+        key_wait_d[s] = 1'b0;
       end
     end
   end
@@ -395,7 +483,9 @@ module slx_stage
       complete_q <= '0;
       nonzero_q <= '0;
       range_q <= '0;
+      key_wait_q <= '0;
       older_q <= 1'b0;
+      for (int s = 0; s < Slots; s++) zero_count_q[s] <= '0;
     end else begin
       for (int s = 0; s < Slots; s++) begin
         slot_state_q[s] <= slot_state_d[s];
@@ -406,7 +496,11 @@ module slx_stage
       complete_q <= complete_d;
       nonzero_q <= nonzero_d;
       range_q <= range_d;
+      key_wait_q <= key_wait_d;
       older_q <= older_d;
+      for (int s = 0; s < Slots; s++) begin
+        zero_count_q[s] <= (slot_state_q[s] == SLOT_ZERO) ? zero_count_q[s] + 1'b1 : '0;
+      end
     end
   end
 
@@ -417,6 +511,10 @@ module slx_stage
     for (int s = 0; s < Slots; s++) begin
       if (dispatch && disp_slot == 1'(s)) begin
         slot_job_q[s] <= disp_job_i;
+      end
+      if (key_grant_i && key_slot == 1'(s)) begin
+        slot_job_q[s].key_valid <= 1'b1;
+        slot_job_q[s].key_id <= key_grant_id_i;
       end
 
       if (stat_counts && stat_slot_q == 1'(s) && stat_nonzero_q) begin
@@ -435,11 +533,22 @@ module slx_stage
         bitlen_a_q[s] <= (swap_q[s] ? high_q[s][1] : high_q[s][0]) + PowerBits'(1) - power_q[s];
         bitlen_b_q[s] <= (swap_q[s] ? high_q[s][0] : high_q[s][1]) + PowerBits'(1) - power_q[s];
       end
+
+      // secret statistics
+      if (slot_state_q[s] == SLOT_ZERO) begin
+        low_q[s] <= '{default: '0};
+        high_q[s] <= '{default: '0};
+        power_q[s] <= '0;
+        swap_q[s] <= 1'b0;
+        bitlen_a_q[s] <= '0;
+        bitlen_b_q[s] <= '0;
+      end
     end
   end
 
   // POST-RESET SWEEP
-  logic [BankAddrBits-1:0] sweep_addr_q;
+  // Same pattern as the clearing of a slot: one row a cycle, then a read-back.
+  logic [ZeroBits-1:0] sweep_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -447,7 +556,7 @@ module slx_stage
       clear_done_q <= 1'b0;
     end else if (!clear_done_q) begin
       sweep_addr_q <= sweep_addr_q + 1'b1;
-      clear_done_q <= (sweep_addr_q == BankAddrBits'(Depth - 1));
+      clear_done_q <= (sweep_addr_q == ZeroBits'(BeatsMax));
     end
   end
 
@@ -456,44 +565,53 @@ module slx_stage
   // STAGING BANKS
   // Each operand is split into an even-word and an odd-word bank, so any two
   // adjacent words of the funnel shift are read in one cycle.
-  logic [Operands-1:0] bank_write;
-  logic [BankAddrBits-1:0] bank_write_addr;
-  logic [BeatBits-1:0] bank_write_data;
-  logic [1:0] bank_read;  // 0 even, 1 odd
-  logic [BankAddrBits-1:0] bank_read_addr[2];
-  logic [WordBits-1:0] bank_read_data[Operands][2];
+  // Each slot has its own banks, so a slot is cleared while the other fills.
+  logic [Slots-1:0][Operands-1:0][1:0] bank_write;
+  logic [Slots-1:0][BankAddrBits-1:0] bank_write_addr;
+  logic [Slots-1:0][BeatBits-1:0] bank_write_data;
+  logic [Slots-1:0][1:0] bank_read;  // 0 even, 1 odd
+  logic [BankAddrBits-1:0] bank_read_addr[Slots][2];
+  logic [WordBits-1:0] bank_read_data[Slots][Operands][2];
   logic beat_write;
 
   assign beat_write = beat_valid_q && accepting[beat_q.slot] && !beat_q.error;
 
   always_comb begin
-    if (!clear_done_q) begin
-      bank_write = '1;
-      bank_write_addr = sweep_addr_q;
-      bank_write_data = '0;
-    end else begin
-      bank_write = '0;
-      bank_write[beat_q.operand] = beat_write;
-      bank_write_addr = BankAddrBits'(beat_q.slot ? BeatsMax : 0) + BankAddrBits'(beat_q.index);
-      bank_write_data = beat_q.data;
+    for (int s = 0; s < Slots; s++) begin
+      bank_write[s] = '0;
+      bank_write_addr[s] = BankAddrBits'(beat_q.index);
+      bank_write_data[s] = beat_q.data;
+      if (!clear_done_q) begin
+        bank_write[s] = {Operands * 2{sweep_addr_q < ZeroBits'(BeatsMax)}};
+        bank_write_addr[s] = BankAddrBits'(sweep_addr_q);
+        bank_write_data[s] = '0;
+      end else if (slot_state_q[s] == SLOT_ZERO) begin
+        bank_write[s] = {Operands * 2{zero_count_q[s] < ZeroBits'(BeatsMax)}};
+        bank_write_addr[s] = BankAddrBits'(zero_count_q[s]);
+        bank_write_data[s] = '0;
+      end else if (beat_q.slot == 1'(s)) begin
+        bank_write[s][beat_q.operand] = beat_q.halves & {2{beat_write}};
+      end
     end
   end
 
-  for (genvar operand = 0; operand < Operands; operand++) begin : gen_operand
-    for (genvar half = 0; half < 2; half++) begin : gen_half
-      slx_ram_1r1w #(
-          .Width(WordBits),
-          .Depth(Depth)
-      ) u_bank (
-          .clk_i(clk_i),
-          .rst_ni(rst_ni),
-          .write_i(bank_write[operand]),
-          .write_addr_i(bank_write_addr),
-          .write_data_i(bank_write_data[half*WordBits+:WordBits]),
-          .read_i(bank_read[half]),
-          .read_addr_i(bank_read_addr[half]),
-          .read_data_o(bank_read_data[operand][half])
-      );
+  for (genvar slot = 0; slot < Slots; slot++) begin : gen_slot
+    for (genvar operand = 0; operand < Operands; operand++) begin : gen_operand
+      for (genvar half = 0; half < 2; half++) begin : gen_half
+        slx_ram_1r1w #(
+            .Width(WordBits),
+            .Depth(BeatsMax)
+        ) u_bank (
+            .clk_i(clk_i),
+            .rst_ni(rst_ni),
+            .write_i(bank_write[slot][operand][half]),
+            .write_addr_i(bank_write_addr[slot]),
+            .write_data_i(bank_write_data[slot][half*WordBits+:WordBits]),
+            .read_i(bank_read[slot][half]),
+            .read_addr_i(bank_read_addr[slot][half]),
+            .read_data_o(bank_read_data[slot][operand][half])
+        );
+      end
     end
   end
 
@@ -551,22 +669,32 @@ module slx_stage
   assign even_ok = (even_index < stream_beats_q);
   assign odd_ok = (odd_index < stream_beats_q);
 
+  // The sweep and the clearing of a slot end by reading back a cleared word,
+  // so no RAM output register keeps old data.
   always_comb begin
-    if (!clear_done_q) begin
-      // read back a cleared word so the RAM output register holds no old data
-      bank_read = {2{sweep_addr_q != '0}};
-      bank_read_addr[0] = '0;
-      bank_read_addr[1] = '0;
-    end else begin
-      bank_read[0] = stream_active_q && !stream_substitute_q && even_ok;
-      bank_read[1] = stream_active_q && !stream_substitute_q && odd_ok;
-      bank_read_addr[0] = BankAddrBits'(stream_slot_q ? BeatsMax : 0) + BankAddrBits'(even_index);
-      bank_read_addr[1] = BankAddrBits'(stream_slot_q ? BeatsMax : 0) + BankAddrBits'(odd_index);
+    for (int s = 0; s < Slots; s++) begin
+      bank_read_addr[s][0] = BankAddrBits'(even_index);
+      bank_read_addr[s][1] = BankAddrBits'(odd_index);
+      if (!clear_done_q) begin
+        bank_read[s] = {2{sweep_addr_q == ZeroBits'(BeatsMax)}};
+        bank_read_addr[s][0] = '0;
+        bank_read_addr[s][1] = '0;
+      end else if (slot_state_q[s] == SLOT_ZERO) begin
+        bank_read[s] = {2{zero_count_q[s] == ZeroBits'(BeatsMax)}};
+        bank_read_addr[s][0] = '0;
+        bank_read_addr[s][1] = '0;
+      end else begin
+        bank_read[s][0] = stream_active_q && stream_slot_q == 1'(s) && !stream_substitute_q &&
+                          even_ok;
+        bank_read[s][1] = stream_active_q && stream_slot_q == 1'(s) && !stream_substitute_q &&
+                          odd_ok;
+      end
     end
   end
 
   // fetch stage, in step with the RAM read
   logic fetch_valid_q;
+  logic fetch_slot_q;
   logic fetch_last_q;
   logic fetch_first_q;
   logic fetch_odd_q;
@@ -585,6 +713,7 @@ module slx_stage
   end
 
   always_ff @(posedge clk_i) begin
+    fetch_slot_q <= stream_slot_q;
     fetch_last_q <= stream_last;
     fetch_first_q <= (stream_count_q == '0);
     fetch_odd_q <= position[0];
@@ -606,8 +735,8 @@ module slx_stage
     for (int op = 0; op < Operands; op++) begin
       logic [WordBits-1:0] even_word;
       logic [WordBits-1:0] odd_word;
-      even_word = fetch_even_ok_q ? bank_read_data[op][0] : '0;
-      odd_word = fetch_odd_ok_q ? bank_read_data[op][1] : '0;
+      even_word = fetch_even_ok_q ? bank_read_data[fetch_slot_q][op][0] : '0;
+      odd_word = fetch_odd_ok_q ? bank_read_data[fetch_slot_q][op][1] : '0;
       lower_word[op] = fetch_odd_q ? odd_word : even_word;
       upper_word[op] = fetch_odd_q ? even_word : odd_word;
       shifted_word[op] = WordBits'({upper_word[op], lower_word[op]} >> fetch_shift_q);
@@ -643,11 +772,10 @@ module slx_stage
     end
   end
 
+  // The word registers return to zero between words, so no operand word stays behind.
   always_ff @(posedge clk_i) begin
-    if (fetch_valid_q || !clear_done_q) begin
-      word_a_q <= word_a_d;
-      word_b_q <= word_b_d;
-    end
+    word_a_q <= fetch_valid_q ? word_a_d : '0;
+    word_b_q <= fetch_valid_q ? word_b_d : '0;
   end
 
   assign word_valid_o = word_valid_q;
@@ -667,7 +795,7 @@ module slx_stage
   assign beat_fields_ok = (rd_beat_i.tag[ClientTagBits-1:2] == '0) &&
                           (32'(rd_beat_i.beat) < BeatsMax);
   assign beat_live = (slot_state_q[beat_q.slot] != SLOT_FREE) &&
-                     inflight_q[beat_q.slot][beat_q.operand];
+                     (beat_q.key || inflight_q[beat_q.slot][beat_q.operand]);
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
@@ -703,6 +831,8 @@ module slx_stage
   `SLX_ASSERT_IMM(OneTaken, !(&taken), clk_i, rst_ni)
   `SLX_ASSERT_IMM(BeatFields, !beat_mine || beat_fields_ok, clk_i, rst_ni)
   `SLX_ASSERT_IMM(BeatForLiveSlot, !beat_valid_q || beat_live, clk_i, rst_ni)
+  `SLX_ASSERT_IMM(KeyWordForSecret, !key_take || slot_job_q[key_word_slot_i].secret, clk_i, rst_ni)
+  `SLX_ASSERT_IMM(ReadForOpenJob, !req_load || !slot_job_q[req_slot].secret, clk_i, rst_ni)
 
   for (genvar s = 0; s < Slots; s++) begin : gen_slot_checks
     `SLX_ASSERT_IMM(FreeIsIdle, slot_state_q[s] != SLOT_FREE || slot_idle[s], clk_i, rst_ni)
@@ -715,9 +845,45 @@ module slx_stage
     `SLX_COVER(AbortReady, slot_state_q[s] == SLOT_READY && op_status_q[s] == ST_DONE && aborted[s],
                clk_i, rst_ni)
     `SLX_COVER(Drain, slot_state_q[s] == SLOT_DRAIN, clk_i, rst_ni)
+    `SLX_COVER(KeyFail, key_fail_i[s] && slot_state_q[s] == SLOT_LOAD, clk_i, rst_ni)
   end
 
 `ifndef SYNTHESIS
+`ifndef SLX_RAM_MACRO
+  // Every bank row and output register of a slot is zero once its clearing ends.
+  logic [Slots-1:0][Operands-1:0][1:0] bank_clear;
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : gen_clear_check
+    for (genvar operand = 0; operand < Operands; operand++) begin : gen_operand
+      for (genvar half = 0; half < 2; half++) begin : gen_half
+        always_comb begin
+          bank_clear[slot][operand][half] =
+              (gen_slot[slot].gen_operand[operand].gen_half[half].u_bank.read_data_o == '0);
+          for (int row = 0; row < BeatsMax; row++) begin
+            if (gen_slot[slot].gen_operand[operand].gen_half[half].u_bank.storage_q[row] != '0) begin
+              bank_clear[slot][operand][half] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+
+    logic stats_clear;
+    assign stats_clear = (low_q[slot][0] == '0) && (low_q[slot][1] == '0) &&
+                         (high_q[slot][0] == '0) && (high_q[slot][1] == '0) &&
+                         (power_q[slot] == '0) && !swap_q[slot] &&
+                         (bitlen_a_q[slot] == '0) && (bitlen_b_q[slot] == '0);
+
+    `SLX_ASSERT(SlotCleared,
+                slot_state_q[slot] == SLOT_ZERO && zero_count_q[slot] == ZeroBits'(BeatsMax)
+                |=> (&bank_clear[slot]) && stats_clear,
+                clk_i, rst_ni)
+  end
+
+  `SLX_ASSERT(SweepCleared, !clear_done_q && sweep_addr_q == ZeroBits'(BeatsMax) |=> &bank_clear,
+              clk_i, rst_ni)
+`endif
+
   // Beats of one request arrive in order, which the trailing-zero count needs.
   logic [BeatIndexBits:0] expect_index_q[Slots][Operands];
   logic beat_in_order;
@@ -728,7 +894,7 @@ module slx_stage
     if (req_load) begin
       expect_index_q[req_slot][req_operand] <= '0;
     end
-    if (beat_valid_q) begin
+    if (beat_valid_q && !beat_q.key) begin
       expect_index_q[beat_q.slot][beat_q.operand] <=
           expect_index_q[beat_q.slot][beat_q.operand] + 1'b1;
     end
@@ -739,8 +905,8 @@ module slx_stage
   assign beat_final = beats_of(slot_job_q[beat_q.slot].width) - 1'b1;
   assign beat_last_ok = (beat_q.last == (WidthBits'(beat_q.index) == beat_final));
 
-  `SLX_ASSERT_IMM(BeatInOrder, !beat_valid_q || beat_in_order, clk_i, rst_ni)
-  `SLX_ASSERT_IMM(LastBeat, !beat_valid_q || beat_last_ok, clk_i, rst_ni)
+  `SLX_ASSERT_IMM(BeatInOrder, !beat_valid_q || beat_q.key || beat_in_order, clk_i, rst_ni)
+  `SLX_ASSERT_IMM(LastBeat, !beat_valid_q || beat_q.key || beat_last_ok, clk_i, rst_ni)
 `endif
 
 endmodule

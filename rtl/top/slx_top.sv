@@ -175,80 +175,98 @@ module slx_top
   assign axi_rsp.r.resp   = axi_resp_e'(m_axi_rresp_i);
   assign axi_rsp.r.last   = m_axi_rlast_i;
 
-  // KEY PORT
-  // Secret descriptors end with KEY_ERROR in slx_ring until the key unit is
-  // built, so the port stays idle and accepts nothing.
-  assign key_req_valid_o  = 1'b0;
-  assign key_req_id_o     = '0;
-  assign key_req_handle_o = '0;
-  assign key_req_words_o  = '0;
-  assign key_in_ready_o   = 1'b0;
-  assign key_out_valid_o  = 1'b0;
-  assign key_out_id_o     = '0;
-  assign key_out_data_o   = '0;
-  assign key_out_last_o   = 1'b0;
-  assign key_out_status_o = '0;
-
   // SHARED WIRES
-  slx_ctx_cfg_t    [   NUM_CTX-1:0]                  ctx_cfg;
-  slx_ctx_status_t [   NUM_CTX-1:0]                  ctx_status;
-  logic            [   NUM_CTX-1:0]                  abort_req;
-  logic            [   NUM_CTX-1:0]                  bad_pointer;
-  logic            [   NUM_CTX-1:0]                  abort;
-  logic            [   NUM_CTX-1:0]                  irq_done;
-  logic            [   NUM_CTX-1:0]                  irq_error;
-  logic                                              count_done;
-  logic                                              count_error;
-  logic                                              count_fault;
-  logic                                              count_rerun;
-  logic            [           7:0]                  coal_count;
-  logic            [          15:0]                  coal_timeout;
-  logic            [          31:0]                  key_timeout;
-  logic                                              lock;
-  logic                                              sweep_done;
-  logic                                              ring_clear_done;
-  logic                                              cpl_clear_done;
-  logic            [ NUM_CORES-1:0]                  stage_clear_done;
-  logic            [ NUM_CORES-1:0]                  core_clear_done;
-  logic            [ NUM_CORES-1:0]                  core_busy;
+  slx_ctx_cfg_t    [     NUM_CTX-1:0]                   ctx_cfg;
+  slx_ctx_status_t [     NUM_CTX-1:0]                   ctx_status;
+  logic            [     NUM_CTX-1:0]                   abort_req;
+  logic            [     NUM_CTX-1:0]                   bad_pointer;
+  logic            [     NUM_CTX-1:0]                   abort;
+  logic            [     NUM_CTX-1:0]                   irq_done;
+  logic            [     NUM_CTX-1:0]                   irq_error;
+  logic                                                 count_done;
+  logic                                                 count_error;
+  logic                                                 count_fault;
+  logic                                                 count_rerun;
+  logic            [             7:0]                   coal_count;
+  logic            [            15:0]                   coal_timeout;
+  logic            [            31:0]                   key_timeout;
+  logic                                                 lock;
+  logic                                                 sweep_done;
+  logic                                                 ring_clear_done;
+  logic                                                 cpl_clear_done;
+  logic            [   NUM_CORES-1:0]                   stage_clear_done;
+  logic            [   NUM_CORES-1:0]                   core_clear_done;
+  logic            [   NUM_CORES-1:0]                   core_busy;
+  logic            [   NUM_CORES-1:0]                   core_halted;
+  logic            [   NUM_CORES-1:0]                   stage_secret;
+  logic            [   NUM_CORES-1:0]                   core_secret;
+  logic            [   NUM_CORES-1:0]                   secret_busy;
+  logic                                                 key_dropped;
 
-  logic                                              notice_valid;
-  logic            [           3:0]                  notice_ctx;
-  logic                                              record_error_valid;
-  logic            [           3:0]                  record_error_ctx;
+  logic            [   NUM_CORES-1:0]                   stage_key_valid;
+  logic            [   NUM_CORES-1:0]                   stage_key_slot;
+  logic            [   NUM_CORES-1:0][     CtxBits-1:0] stage_key_ctx;
+  logic            [   NUM_CORES-1:0][            31:0] stage_key_handle;
+  logic            [   NUM_CORES-1:0][KeyWordsBits-1:0] stage_key_words;
+  logic            [   NUM_CORES-1:0]                   key_grant;
+  logic            [   KeyIdBits-1:0]                   key_grant_id;
+  logic            [   NUM_CORES-1:0]                   key_word_valid;
+  logic            [   NUM_CORES-1:0]                   key_word_ready;
+  logic                                                 key_word_slot;
+  logic                                                 key_word_operand;
+  logic            [KeyWordsBits-1:0]                   key_word_index;
+  logic            [            63:0]                   key_word_data;
+  logic                                                 key_word_last;
+  logic            [   NUM_CORES-1:0][             1:0] key_fail;
 
-  logic                                              err_valid;
-  slx_job_t                                          err_job;
-  logic                                              err_ready;
+  logic                                                 key_res_valid;
+  logic                                                 key_res_ready;
+  logic                                                 key_res_id_valid;
+  logic            [   KeyIdBits-1:0]                   key_res_id;
+  logic            [            63:0]                   key_res_data;
+  logic                                                 key_res_last;
+  slx_status_e                                          key_res_status;
 
-  logic            [ NUM_CORES-1:0]                  disp_valid;
-  slx_job_t                                          disp_job;
-  logic            [ NUM_CORES-1:0]                  disp_ready;
+  logic                                                 notice_valid;
+  logic            [             3:0]                   notice_ctx;
+  logic                                                 record_error_valid;
+  logic            [             3:0]                   record_error_ctx;
 
-  logic            [NumReaders-1:0]                  rd_req_valid;
-  dma_rd_req_t     [NumReaders-1:0]                  rd_req;
-  logic            [NumReaders-1:0]                  rd_req_ready;
-  logic                                              rd_beat_valid;
-  dma_rd_beat_t                                      rd_beat;
+  logic                                                 err_valid;
+  slx_job_t                                             err_job;
+  logic                                                 err_ready;
 
-  logic                                              wr_req_valid;
-  dma_wr_req_t                                       wr_req;
-  logic                                              wr_req_ready;
-  logic                                              wr_data_valid;
-  logic            [         127:0]                  wr_data;
-  logic                                              wr_data_ready;
-  logic                                              wr_done_valid;
-  dma_wr_done_t                                      wr_done;
+  logic            [   NUM_CORES-1:0]                   disp_valid;
+  slx_job_t                                             disp_job;
+  logic            [   NUM_CORES-1:0]                   disp_ready;
 
-  logic            [ NUM_CORES-1:0]                  res_slot_ready;
-  logic            [ NUM_CORES-1:0]                  res_wr_valid;
-  logic            [ NUM_CORES-1:0][ResAddrBits-1:0] res_wr_addr;
-  logic            [ NUM_CORES-1:0][           63:0] res_wr_data;
-  logic            [ NUM_CORES-1:0]                  res_done_valid;
-  slx_result_t     [ NUM_CORES-1:0]                  res_done;
-  logic            [ NUM_CORES-1:0]                  res_done_ready;
+  logic            [  NumReaders-1:0]                   rd_req_valid;
+  dma_rd_req_t     [  NumReaders-1:0]                   rd_req;
+  logic            [  NumReaders-1:0]                   rd_req_ready;
+  logic                                                 rd_beat_valid;
+  dma_rd_beat_t                                         rd_beat;
+
+  logic                                                 wr_req_valid;
+  dma_wr_req_t                                          wr_req;
+  logic                                                 wr_req_ready;
+  logic                                                 wr_data_valid;
+  logic            [           127:0]                   wr_data;
+  logic                                                 wr_data_ready;
+  logic                                                 wr_done_valid;
+  dma_wr_done_t                                         wr_done;
+
+  logic            [   NUM_CORES-1:0]                   res_slot_ready;
+  logic            [   NUM_CORES-1:0]                   res_wr_valid;
+  logic            [   NUM_CORES-1:0][ ResAddrBits-1:0] res_wr_addr;
+  logic            [   NUM_CORES-1:0][            63:0] res_wr_data;
+  logic            [   NUM_CORES-1:0]                   res_done_valid;
+  slx_result_t     [   NUM_CORES-1:0]                   res_done;
+  logic            [   NUM_CORES-1:0]                   res_done_ready;
 
   assign ring_clear_done = 1'b1;
+  assign core_halted = '0;
+  assign core_secret = '0;
+  assign secret_busy = stage_secret | core_secret;
   assign sweep_done = ring_clear_done & cpl_clear_done & (&stage_clear_done) & (&core_clear_done);
 
   // REGISTERS
@@ -305,6 +323,7 @@ module slx_top
       .disp_valid_o        (disp_valid),
       .disp_job_o          (disp_job),
       .disp_ready_i        (disp_ready),
+      .core_halted_i       (core_halted),
       .err_valid_o         (err_valid),
       .err_job_o           (err_job),
       .err_ready_i         (err_ready),
@@ -354,27 +373,43 @@ module slx_top
         .NUM_CTX(NUM_CTX),
         .ClientId(1 + core)
     ) u_stage (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_n),
-        .clear_done_o   (stage_clear_done[core]),
-        .disp_valid_i   (disp_valid[core]),
-        .disp_job_i     (disp_job),
-        .disp_ready_o   (disp_ready[core]),
-        .abort_i        (abort),
-        .rd_req_valid_o (rd_req_valid[1+core]),
-        .rd_req_o       (rd_req[1+core]),
-        .rd_req_ready_i (rd_req_ready[1+core]),
-        .rd_beat_valid_i(rd_beat_valid),
-        .rd_beat_i      (rd_beat),
-        .job_valid_o    (job_valid),
-        .job_o          (job),
-        .job_take_i     (job_take),
-        .word_start_i   (word_start),
-        .word_valid_o   (word_valid),
-        .word_a_o       (word_a),
-        .word_b_o       (word_b),
-        .word_last_o    (word_last),
-        .release_i      (release_slot)
+        .clk_i             (clk_i),
+        .rst_ni            (rst_n),
+        .clear_done_o      (stage_clear_done[core]),
+        .secret_o          (stage_secret[core]),
+        .disp_valid_i      (disp_valid[core]),
+        .disp_job_i        (disp_job),
+        .disp_ready_o      (disp_ready[core]),
+        .abort_i           (abort),
+        .key_req_valid_o   (stage_key_valid[core]),
+        .key_req_slot_o    (stage_key_slot[core]),
+        .key_req_ctx_o     (stage_key_ctx[core]),
+        .key_req_handle_o  (stage_key_handle[core]),
+        .key_req_words_o   (stage_key_words[core]),
+        .key_grant_i       (key_grant[core]),
+        .key_grant_id_i    (key_grant_id),
+        .key_word_valid_i  (key_word_valid[core]),
+        .key_word_ready_o  (key_word_ready[core]),
+        .key_word_slot_i   (key_word_slot),
+        .key_word_operand_i(key_word_operand),
+        .key_word_index_i  (key_word_index),
+        .key_word_data_i   (key_word_data),
+        .key_word_last_i   (key_word_last),
+        .key_fail_i        (key_fail[core]),
+        .rd_req_valid_o    (rd_req_valid[1+core]),
+        .rd_req_o          (rd_req[1+core]),
+        .rd_req_ready_i    (rd_req_ready[1+core]),
+        .rd_beat_valid_i   (rd_beat_valid),
+        .rd_beat_i         (rd_beat),
+        .job_valid_o       (job_valid),
+        .job_o             (job),
+        .job_take_i        (job_take),
+        .word_start_i      (word_start),
+        .word_valid_o      (word_valid),
+        .word_a_o          (word_a),
+        .word_b_o          (word_b),
+        .word_last_o       (word_last),
+        .release_i         (release_slot)
     );
 
     slx_core #(
@@ -423,6 +458,13 @@ module slx_top
       .res_done_valid_i    (res_done_valid),
       .res_done_i          (res_done),
       .res_done_ready_o    (res_done_ready),
+      .key_valid_o         (key_res_valid),
+      .key_ready_i         (key_res_ready),
+      .key_id_valid_o      (key_res_id_valid),
+      .key_id_o            (key_res_id),
+      .key_data_o          (key_res_data),
+      .key_last_o          (key_res_last),
+      .key_status_o        (key_res_status),
       .err_valid_i         (err_valid),
       .err_job_i           (err_job),
       .err_ready_o         (err_ready),
@@ -448,12 +490,62 @@ module slx_top
       .coal_timeout_i      (coal_timeout)
   );
 
-  // UNUSED INPUTS
-  // The key inputs, the key timeout and the lock have no reader until the
-  // key and debug units are built.
-  logic unused_key;
-  assign unused_key = ^{key_req_ready_i, key_in_valid_i, key_in_id_i, key_in_data_i,
-                        key_in_last_i, key_in_error_i, key_out_ready_i, key_timeout, lock};
+  // KEY UNIT
+  slx_key #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_CTX  (NUM_CTX)
+  ) u_key (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .abort_i           (abort),
+      .key_timeout_i     (key_timeout),
+      .dropped_o         (key_dropped),
+      .stage_req_valid_i (stage_key_valid),
+      .stage_req_slot_i  (stage_key_slot),
+      .stage_req_ctx_i   (stage_key_ctx),
+      .stage_req_handle_i(stage_key_handle),
+      .stage_req_words_i (stage_key_words),
+      .stage_grant_o     (key_grant),
+      .stage_grant_id_o  (key_grant_id),
+      .word_valid_o      (key_word_valid),
+      .word_ready_i      (key_word_ready),
+      .word_slot_o       (key_word_slot),
+      .word_operand_o    (key_word_operand),
+      .word_index_o      (key_word_index),
+      .word_data_o       (key_word_data),
+      .word_last_o       (key_word_last),
+      .fail_o            (key_fail),
+      .res_valid_i       (key_res_valid),
+      .res_ready_o       (key_res_ready),
+      .res_key_valid_i   (key_res_id_valid),
+      .res_id_i          (key_res_id),
+      .res_data_i        (key_res_data),
+      .res_last_i        (key_res_last),
+      .res_status_i      (key_res_status),
+      .key_req_valid_o   (key_req_valid_o),
+      .key_req_ready_i   (key_req_ready_i),
+      .key_req_id_o      (key_req_id_o),
+      .key_req_handle_o  (key_req_handle_o),
+      .key_req_words_o   (key_req_words_o),
+      .key_in_valid_i    (key_in_valid_i),
+      .key_in_ready_o    (key_in_ready_o),
+      .key_in_id_i       (key_in_id_i),
+      .key_in_data_i     (key_in_data_i),
+      .key_in_last_i     (key_in_last_i),
+      .key_in_error_i    (key_in_error_i),
+      .key_out_valid_o   (key_out_valid_o),
+      .key_out_ready_i   (key_out_ready_i),
+      .key_out_id_o      (key_out_id_o),
+      .key_out_data_o    (key_out_data_o),
+      .key_out_last_o    (key_out_last_o),
+      .key_out_status_o  (key_out_status_o)
+  );
+
+  // UNUSED
+  // The lock, the dropped-word pulse and the secret flags have no reader
+  // until slx_regs takes them.
+  logic unused_debug;
+  assign unused_debug = ^{lock, key_dropped, secret_busy};
 
   // PARAMETER CHECKS
   if (W < 64 || W > WidthMax || (W % 64) != 0) begin : g_bad_width
@@ -466,6 +558,7 @@ module slx_top
     $error("NUM_CTX must be 1 to 16");
   end
 
-  `SLX_ASSERT(key_port_idle, !key_req_valid_o && !key_out_valid_o, clk_i, rst_n)
+  `SLX_ASSERT_KNOWN(KeyReqValidKnown, key_req_valid_o, clk_i, rst_n)
+  `SLX_ASSERT_KNOWN(KeyOutValidKnown, key_out_valid_o, clk_i, rst_n)
 
 endmodule

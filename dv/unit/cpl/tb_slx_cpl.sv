@@ -52,6 +52,13 @@ module tb_slx_cpl;
   logic count_error;
   logic count_fault;
   logic count_rerun;
+  logic key_valid;
+  logic key_ready;
+  logic key_id_valid;
+  logic [KeyIdBits-1:0] key_id;
+  logic [63:0] key_data;
+  logic key_last;
+  slx_status_e key_status;
   logic [7:0] coal_count;
   logic [15:0] coal_timeout;
   axi_req_t axi_req;
@@ -73,6 +80,13 @@ module tb_slx_cpl;
       .res_done_valid_i    (res_done_valid),
       .res_done_i          (res_done),
       .res_done_ready_o    (res_done_ready),
+      .key_valid_o         (key_valid),
+      .key_ready_i         (key_ready),
+      .key_id_valid_o      (key_id_valid),
+      .key_id_o            (key_id),
+      .key_data_o          (key_data),
+      .key_last_o          (key_last),
+      .key_status_o        (key_status),
       .err_valid_i         (err_valid),
       .err_job_i           (err_job),
       .err_ready_o         (err_ready),
@@ -174,6 +188,10 @@ module tb_slx_cpl;
   endfunction
 
   int unsigned core_queue[NUM_CORES][$];
+  bit key_busy[KeyIds];
+  int unsigned key_job[KeyIds];
+  int unsigned key_count[KeyIds];
+  int unsigned key_packets = 0;
   int unsigned err_queue[$];
 
   function automatic void new_job(input int unsigned c);
@@ -229,6 +247,22 @@ module tb_slx_cpl;
       j.write_fails = 1;
       u_mem.error_map[(j.job.res_addr>>4)+longint'(range(0, bytes/16-1))] = chance(50) ?
           RESP_SLVERR : RESP_DECERR;
+    end
+
+    // A secret job on the core path takes a free key ID, or runs as an open one.
+    if (j.job.secret && !j.error_path) begin
+      int free_id;
+      free_id = -1;
+      for (int i = KeyIds - 1; i >= 0; i--) if (!key_busy[i]) free_id = i;
+      if (free_id < 0) begin
+        j.job.secret = 1'b0;
+      end else begin
+        key_busy[free_id] = 1;
+        key_job[free_id] = jobs.size();
+        key_count[free_id] = 0;
+        j.job.key_valid = 1'b1;
+        j.job.key_id = KeyIdBits'(free_id);
+      end
     end
 
     jobs.push_back(j);
@@ -343,6 +377,43 @@ module tb_slx_cpl;
             end
           end
         endcase
+      end
+    end
+  end
+
+  // KEY PACKETS
+  // One packet per secret job: its fields when it has data, else one zero word
+  // (fast) or the full length of zeros (constant-time).
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      key_ready <= 1'b0;
+    end else begin
+      key_ready <= chance(70);
+      if (key_valid && key_ready) begin
+        int unsigned words_per_field;
+        int unsigned fields;
+        int unsigned length;
+        int unsigned index;
+        logic [63:0] expect_data;
+        job_info_t j;
+        check(key_id_valid && key_busy[key_id], $sformatf("key word for idle ID %0d", key_id));
+        if (key_id_valid && key_busy[key_id]) begin
+          j = jobs[key_job[key_id]];
+          words_per_field = field_bytes(32'(j.job.width)) / 8;
+          fields = (j.job.opcode == OP_INV) ? 1 : 3;
+          length = (j.write_data || j.job.ct) ? fields * words_per_field : 1;
+          index = key_count[key_id];
+          expect_data = j.write_data ? j.words[index/words_per_field][index%words_per_field] : '0;
+          check(key_data == expect_data && key_status == j.status &&
+                key_last == (index + 1 == length), $sformatf(
+                "key word %0d of ID %0d: data %h status %0d last %0d", index, key_id, key_data,
+                key_status, key_last));
+          key_count[key_id]++;
+          if (key_last) begin
+            key_busy[key_id] = 0;
+            key_packets++;
+          end
+        end
       end
     end
   end
@@ -556,8 +627,9 @@ module tb_slx_cpl;
         if (clear_done && !done_before) begin
           bit clean;
           clean = 1;
-          for (int unsigned a = 0; a < (1 << RA); a++) begin
-            if (u_dut.gen_ram[k].gen_bank[b].u_bank.storage_q[a] != '0) clean = 0;
+          for (int unsigned a = 0; a < (1 << (RA - 1)); a++) begin
+            if (u_dut.gen_ram[k].gen_slot[0].gen_bank[b].u_bank.storage_q[a] != '0) clean = 0;
+            if (u_dut.gen_ram[k].gen_slot[1].gen_bank[b].u_bank.storage_q[a] != '0) clean = 0;
           end
           check(clean, $sformatf("result RAM of core %0d bank %0d not cleared", k, b));
           sweeps_checked++;
@@ -582,6 +654,7 @@ module tb_slx_cpl;
       job_of[c].delete();
     end
     for (int unsigned k = 0; k < NUM_CORES; k++) core_queue[k].delete();
+    for (int i = 0; i < KeyIds; i++) key_busy[i] = 0;
     err_queue.delete();
   endtask
 
@@ -666,10 +739,11 @@ module tb_slx_cpl;
     check(u_mem.protocol_errors == 0, $sformatf("%0d AXI protocol errors", u_mem.protocol_errors));
     check(write_errors > 0 && record_errors > 0, "error responses not exercised");
     check(irq_events > 0, "no interrupt event");
+    check(key_packets > 20, $sformatf("only %0d key packets", key_packets));
     check(sweeps_checked == 4 * NUM_CORES, $sformatf("%0d sweeps checked", sweeps_checked));
     $display(
-        "completions %0d, notices %0d, record errors %0d, results %0d, write errors %0d, irq events %0d",
-        jobs_done, notices, record_errors, results_checked, write_errors, irq_events);
+        "completions %0d, notices %0d, record errors %0d, results %0d, write errors %0d, irq events %0d, key packets %0d",
+        jobs_done, notices, record_errors, results_checked, write_errors, irq_events, key_packets);
     finish();
   end
 

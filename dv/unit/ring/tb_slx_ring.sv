@@ -152,6 +152,7 @@ module tb_slx_ring
       .disp_valid_o        (disp_valid),
       .disp_job_o          (disp_job),
       .disp_ready_i        (disp_ready),
+      .core_halted_i       ('0),
       .err_valid_o         (err_valid),
       .err_job_o           (err_job),
       .err_ready_i         (err_ready),
@@ -465,7 +466,6 @@ module tb_slx_ring
       if (d[223:192] < operand_bytes || d[255:224] < operand_bytes) return ST_BAD_BUFFER;
       if (d[415:384] < (opcode == 2 ? field_bytes : 3 * field_bytes)) return ST_BAD_BUFFER;
     end
-    if (secret) return ST_KEY_ERROR;
     return ST_DONE;
   endfunction
 
@@ -683,7 +683,8 @@ module tb_slx_ring
                 disp_job.res_addr == posted[key][383:320] &&
                 disp_job.width == posted[key][27:16] && disp_job.opcode == posted[key][3:0] &&
                 disp_job.ct == posted[key][4] && disp_job.irq == posted[key][6] &&
-                disp_job.key_handle == posted[key][63:32] && !disp_job.secret,
+                disp_job.key_handle == posted[key][63:32] &&
+                disp_job.secret == posted[key][5] && !disp_job.key_valid,
               $sformatf(
               "dispatched fields of context %0d index %0d", disp_job.ctx, disp_job.sq_index));
         end

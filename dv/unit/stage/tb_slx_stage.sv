@@ -78,10 +78,26 @@ module tb_slx_stage
       .clk_i(clk),
       .rst_ni(rst_n),
       .clear_done_o(clear_done),
+      .secret_o(),
       .disp_valid_i(disp_valid),
       .disp_job_i(disp_job),
       .disp_ready_o(disp_ready),
       .abort_i(abort),
+      .key_req_valid_o(),
+      .key_req_slot_o(),
+      .key_req_ctx_o(),
+      .key_req_handle_o(),
+      .key_req_words_o(),
+      .key_grant_i(1'b0),
+      .key_grant_id_i('0),
+      .key_word_valid_i(1'b0),
+      .key_word_ready_o(),
+      .key_word_slot_i(1'b0),
+      .key_word_operand_i(1'b0),
+      .key_word_index_i('0),
+      .key_word_data_i('0),
+      .key_word_last_i(1'b0),
+      .key_fail_i('0),
       .rd_req_valid_o(rd_req_valid),
       .rd_req_o(rd_req),
       .rd_req_ready_i(rd_req_ready),
@@ -357,16 +373,24 @@ module tb_slx_stage
   endfunction
 
   function automatic bit sweep_clean();
-    for (int i = 0; i < Depth; i++) begin
-      if (dut.gen_operand[0].gen_half[0].u_bank.storage_q[i] != '0) return 1'b0;
-      if (dut.gen_operand[0].gen_half[1].u_bank.storage_q[i] != '0) return 1'b0;
-      if (dut.gen_operand[1].gen_half[0].u_bank.storage_q[i] != '0) return 1'b0;
-      if (dut.gen_operand[1].gen_half[1].u_bank.storage_q[i] != '0) return 1'b0;
+    for (int i = 0; i < BeatsMax; i++) begin
+      if (dut.gen_slot[0].gen_operand[0].gen_half[0].u_bank.storage_q[i] != '0) return 1'b0;
+      if (dut.gen_slot[0].gen_operand[0].gen_half[1].u_bank.storage_q[i] != '0) return 1'b0;
+      if (dut.gen_slot[0].gen_operand[1].gen_half[0].u_bank.storage_q[i] != '0) return 1'b0;
+      if (dut.gen_slot[0].gen_operand[1].gen_half[1].u_bank.storage_q[i] != '0) return 1'b0;
+      if (dut.gen_slot[1].gen_operand[0].gen_half[0].u_bank.storage_q[i] != '0) return 1'b0;
+      if (dut.gen_slot[1].gen_operand[0].gen_half[1].u_bank.storage_q[i] != '0) return 1'b0;
+      if (dut.gen_slot[1].gen_operand[1].gen_half[0].u_bank.storage_q[i] != '0) return 1'b0;
+      if (dut.gen_slot[1].gen_operand[1].gen_half[1].u_bank.storage_q[i] != '0) return 1'b0;
     end
-    if (dut.gen_operand[0].gen_half[0].u_bank.read_data_o != '0) return 1'b0;
-    if (dut.gen_operand[0].gen_half[1].u_bank.read_data_o != '0) return 1'b0;
-    if (dut.gen_operand[1].gen_half[0].u_bank.read_data_o != '0) return 1'b0;
-    if (dut.gen_operand[1].gen_half[1].u_bank.read_data_o != '0) return 1'b0;
+    if (dut.gen_slot[0].gen_operand[0].gen_half[0].u_bank.read_data_o != '0) return 1'b0;
+    if (dut.gen_slot[0].gen_operand[0].gen_half[1].u_bank.read_data_o != '0) return 1'b0;
+    if (dut.gen_slot[0].gen_operand[1].gen_half[0].u_bank.read_data_o != '0) return 1'b0;
+    if (dut.gen_slot[0].gen_operand[1].gen_half[1].u_bank.read_data_o != '0) return 1'b0;
+    if (dut.gen_slot[1].gen_operand[0].gen_half[0].u_bank.read_data_o != '0) return 1'b0;
+    if (dut.gen_slot[1].gen_operand[0].gen_half[1].u_bank.read_data_o != '0) return 1'b0;
+    if (dut.gen_slot[1].gen_operand[1].gen_half[0].u_bank.read_data_o != '0) return 1'b0;
+    if (dut.gen_slot[1].gen_operand[1].gen_half[1].u_bank.read_data_o != '0) return 1'b0;
     return (word_a == '0) && (word_b == '0);
   endfunction
 
