@@ -79,6 +79,8 @@ module slx_key
     logic [63:0] data;
     logic last;
     logic error;
+    logic open;  // its request was open on arrival
+    logic epoch;
   } key_word_t;
 
   // ENTRY AND ID TABLES
@@ -92,6 +94,7 @@ module slx_key
   logic [KeyIds-1:0] id_used_q;  // held until the result packet is sent
   logic [KeyIds-1:0] id_sent_q;  // accepted by the key manager
   logic [KeyIds-1:0] id_open_q;  // words expected
+  logic [KeyIds-1:0] id_epoch_q;  // flips each time the ID is issued
   logic [EntryBits-1:0] id_entry_q[KeyIds];
 
   logic [Entries-1:0] entry_aborted;
@@ -200,7 +203,9 @@ module slx_key
           id: key_in_id_i,
           data: key_in_data_i,
           last: key_in_last_i,
-          error: key_in_error_i
+          error: key_in_error_i,
+          open: id_open_q[key_in_id_i],
+          epoch: id_epoch_q[key_in_id_i]
       };
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -243,7 +248,10 @@ module slx_key
   end else begin : gen_head_core_single
     assign head_core = '0;
   end
-  assign head_open = id_open_q[head.id] && !entry_cut[head_entry];
+  // A word waits in the FIFO while its ID may close and be issued again, so
+  // it also has to have been open on arrival and in the same issue of the ID.
+  assign head_open = head.open && (head.epoch == id_epoch_q[head.id]) && id_open_q[head.id] &&
+                     !entry_cut[head_entry];
   assign head_count = entry_count_q[head_entry];
   assign head_words = CountBits'(entry_words_q[head_entry]);
   assign head_final = (head_count + 1'b1 == (head_words << 1));
@@ -316,6 +324,7 @@ module slx_key
       id_used_q <= '0;
       id_sent_q <= '0;
       id_open_q <= '0;
+      id_epoch_q <= '0;
     end else begin
       for (int e = 0; e < Entries; e++) begin
         if (entry_end[e]) begin
@@ -334,8 +343,9 @@ module slx_key
         id_sent_q[res_id_i] <= 1'b0;
       end
       if (req_load) begin
-        busy_q[pick_entry] <= 1'b1;
-        id_used_q[id_free] <= 1'b1;
+        busy_q[pick_entry]  <= 1'b1;
+        id_used_q[id_free]  <= 1'b1;
+        id_epoch_q[id_free] <= !id_epoch_q[id_free];
       end
     end
   end

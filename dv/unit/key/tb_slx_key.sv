@@ -1,0 +1,540 @@
+// Unit testbench of slx_key with stand-in staging slots, result slots and key manager.
+module tb_slx_key;
+
+  import slx_pkg::*;
+
+  localparam int unsigned NC = 2;
+  localparam int unsigned NumCtx = 4;
+  localparam int unsigned Slots = 2 * NC;
+  localparam int unsigned Timeout = 3000;
+  localparam int unsigned Jobs = 3000;
+
+  typedef enum int {
+    SLOT_IDLE,
+    SLOT_WANT,    // asking for a request
+    SLOT_OPEN,    // granted, words expected
+    SLOT_CLOSED,  // complete, failed or aborted, result not yet sent
+    SLOT_SENDING
+  } slot_state_e;
+
+  typedef enum int {
+    MODE_NORMAL,
+    MODE_ERROR,
+    MODE_EARLY_LAST,
+    MODE_NO_LAST,
+    MODE_SILENT
+  } mode_e;
+
+  typedef struct {
+    int slot;
+    int words;  // per operand
+    int sent;
+    int bad_at;
+    mode_e mode;
+    bit done;
+    bit late_sent;  // the word after a broken one
+  } request_t;
+
+  // CLOCK AND DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  logic [NumCtx-1:0] abort = '0;
+  logic dropped;
+  logic [NC-1:0] req_valid;
+  logic [NC-1:0] req_slot;
+  logic [NC-1:0][CtxBits-1:0] req_ctx;
+  logic [NC-1:0][31:0] req_handle;
+  logic [NC-1:0][KeyWordsBits-1:0] req_words;
+  logic [NC-1:0] grant;
+  logic [KeyIdBits-1:0] grant_id;
+  logic [NC-1:0] word_valid;
+  logic [NC-1:0] word_ready;
+  logic word_slot;
+  logic word_operand;
+  logic [KeyWordsBits-1:0] word_index;
+  logic [63:0] word_data;
+  logic word_last;
+  logic [NC-1:0][1:0] fail;
+  logic res_valid = 1'b0;
+  logic res_ready;
+  logic res_key_valid;
+  logic [KeyIdBits-1:0] res_id;
+  logic [63:0] res_data;
+  logic res_last;
+  slx_status_e res_status;
+  logic key_req_valid;
+  logic key_req_ready = 1'b0;
+  logic [KeyIdBits-1:0] key_req_id;
+  logic [31:0] key_req_handle;
+  logic [KeyWordsBits-1:0] key_req_words;
+  logic key_in_valid = 1'b0;
+  logic key_in_ready;
+  logic [KeyIdBits-1:0] key_in_id;
+  logic [63:0] key_in_data;
+  logic key_in_last;
+  logic key_in_error;
+  logic key_out_valid;
+  logic key_out_ready = 1'b0;
+  logic [KeyIdBits-1:0] key_out_id;
+  logic [63:0] key_out_data;
+  logic key_out_last;
+  logic [7:0] key_out_status;
+
+  slx_key #(
+      .NUM_CORES(NC),
+      .NUM_CTX  (NumCtx)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .abort_i           (abort),
+      .key_timeout_i     (32'(Timeout)),
+      .dropped_o         (dropped),
+      .stage_req_valid_i (req_valid),
+      .stage_req_slot_i  (req_slot),
+      .stage_req_ctx_i   (req_ctx),
+      .stage_req_handle_i(req_handle),
+      .stage_req_words_i (req_words),
+      .stage_grant_o     (grant),
+      .stage_grant_id_o  (grant_id),
+      .word_valid_o      (word_valid),
+      .word_ready_i      (word_ready),
+      .word_slot_o       (word_slot),
+      .word_operand_o    (word_operand),
+      .word_index_o      (word_index),
+      .word_data_o       (word_data),
+      .word_last_o       (word_last),
+      .fail_o            (fail),
+      .res_valid_i       (res_valid),
+      .res_ready_o       (res_ready),
+      .res_key_valid_i   (res_key_valid),
+      .res_id_i          (res_id),
+      .res_data_i        (res_data),
+      .res_last_i        (res_last),
+      .res_status_i      (res_status),
+      .key_req_valid_o   (key_req_valid),
+      .key_req_ready_i   (key_req_ready),
+      .key_req_id_o      (key_req_id),
+      .key_req_handle_o  (key_req_handle),
+      .key_req_words_o   (key_req_words),
+      .key_in_valid_i    (key_in_valid),
+      .key_in_ready_o    (key_in_ready),
+      .key_in_id_i       (key_in_id),
+      .key_in_data_i     (key_in_data),
+      .key_in_last_i     (key_in_last),
+      .key_in_error_i    (key_in_error),
+      .key_out_valid_o   (key_out_valid),
+      .key_out_ready_i   (key_out_ready),
+      .key_out_id_o      (key_out_id),
+      .key_out_data_o    (key_out_data),
+      .key_out_last_o    (key_out_last),
+      .key_out_status_o  (key_out_status)
+  );
+
+  // RESULT COUNTS
+  int passed = 0;
+  int failed = 0;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 30) $display("FAIL at %0t: %s", $time, what);
+    end
+  endfunction
+
+  function automatic bit chance(input int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  // The data of word k of a request is fixed by its handle.
+  function automatic logic [63:0] word_value(input logic [31:0] handle, input int index);
+    return {handle, 32'(index) ^ 32'h5A5A_0000};
+  endfunction
+
+  // SLOT MODEL
+  slot_state_e state[Slots];
+  int slot_ctx[Slots];
+  int slot_words[Slots];
+  logic [31:0] slot_handle[Slots];
+  int slot_id[Slots];
+  bit slot_granted[Slots];
+  int slot_received[Slots];
+  int slot_wait[Slots];
+  bit slot_failed[Slots];
+  bit slot_aborted[Slots];
+
+  // KEY MANAGER MODEL
+  request_t request[KeyIds];
+  bit open_id[KeyIds];  // request accepted and words still to come
+  bit sent_id[KeyIds];  // accepted, result packet owed
+  bit used_id[KeyIds];  // held by a slot
+
+  int jobs_started = 0;
+  int jobs_complete = 0;
+  int jobs_failed = 0;
+  int jobs_aborted = 0;
+  int words_sent = 0;
+  int words_forwarded = 0;
+  int word_fails = 0;
+  int drops = 0;
+  int stray_words = 0;
+  int packets_out = 0;
+  int packets_discarded = 0;
+  int withdrawn = 0;
+  bit silent_phase = 0;
+
+  // Requests are driven through nonblocking assignments, like every other
+  // input, so the DUT never sees the model change within a cycle.
+  task automatic drive_requests();
+    for (int c = 0; c < NC; c++) begin
+      int pick;
+      pick = (state[2*c] == SLOT_WANT) ? 0 : 1;
+      req_valid[c] <= (state[2*c] == SLOT_WANT) || (state[2*c+1] == SLOT_WANT);
+      req_slot[c] <= 1'(pick);
+      req_ctx[c] <= CtxBits'(slot_ctx[2*c+pick]);
+      req_handle[c] <= slot_handle[2*c+pick];
+      req_words[c] <= KeyWordsBits'(slot_words[2*c+pick]);
+    end
+  endtask
+
+  // result stream, one packet at a time
+  int res_slot = -1;
+  int res_index;
+  int res_length;
+  logic [63:0] expect_out[$];
+  int expect_out_id[$];
+  bit expect_out_last[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < Slots; s++) state[s] = SLOT_IDLE;
+      req_valid <= '0;
+      word_ready <= '0;
+      key_req_ready <= 1'b0;
+      key_in_valid <= 1'b0;
+      key_out_ready <= 1'b0;
+      res_valid <= 1'b0;
+      res_slot = -1;
+    end else begin
+      // grants
+      for (int c = 0; c < NC; c++) begin
+        if (grant[c]) begin
+          int s;
+          s = 2 * c + int'(req_slot[c]);
+          check(req_valid[c], "grant without a request");
+          check(!used_id[grant_id], $sformatf("ID %0d granted while in use", grant_id));
+          used_id[grant_id] = 1;
+          slot_id[s] = grant_id;
+          slot_granted[s] = 1;
+          request[grant_id] = '{
+              slot: s,
+              words: slot_words[s],
+              sent: 0,
+              bad_at: -1,
+              mode: MODE_NORMAL,
+              done: 0,
+              late_sent: 0
+          };
+          state[s] = SLOT_OPEN;
+        end
+      end
+
+      // requests on the port
+      if (key_req_valid && key_req_ready) begin
+        int id;
+        int s;
+        id = key_req_id;
+        s  = request[id].slot;
+        check(used_id[id] && !sent_id[id], $sformatf("request with ID %0d not granted", id));
+        check(key_req_handle == slot_handle[s] && 32'(key_req_words) == slot_words[s],
+              "request fields");
+        sent_id[id] = 1;
+        if (state[s] == SLOT_OPEN && slot_id[s] == id) begin
+          int pick;
+          open_id[id] = 1;
+          pick = $urandom_range(99);
+          if (silent_phase || pick < 4) request[id].mode = MODE_SILENT;
+          else if (pick < 10) request[id].mode = MODE_ERROR;
+          else if (pick < 15) request[id].mode = MODE_EARLY_LAST;
+          else if (pick < 20) request[id].mode = MODE_NO_LAST;
+          if (request[id].mode != MODE_NORMAL && request[id].mode != MODE_SILENT) begin
+            request[id].bad_at = $urandom_range(2 * request[id].words - 1);
+            if (request[id].mode == MODE_EARLY_LAST && request[id].bad_at ==
+                2 * request[id].words - 1) begin
+              request[id].bad_at--;
+            end
+            if (request[id].mode == MODE_NO_LAST) request[id].bad_at = 2 * request[id].words - 1;
+            if (request[id].bad_at < 0) request[id].mode = MODE_ERROR;
+            if (request[id].bad_at < 0) request[id].bad_at = 0;
+          end
+        end
+      end
+
+      // operand words into slots
+      for (int c = 0; c < NC; c++) begin
+        if (word_valid[c] && word_ready[c]) begin
+          int s;
+          int index;
+          s = 2 * c + int'(word_slot);
+          index = int'(word_operand) * slot_words[s] + int'(word_index);
+          words_forwarded++;
+          check(state[s] == SLOT_OPEN, $sformatf("word for slot %0d in state %0d", s, state[s]));
+          check(index == slot_received[s] && word_data == word_value(slot_handle[s], index
+                ) && word_last == (int'(word_index) == slot_words[s] - 1), $sformatf(
+                "slot %0d word %0d: index %0d data %h last %0d",
+                s,
+                slot_received[s],
+                index,
+                word_data,
+                word_last
+                ));
+          slot_received[s]++;
+          if (slot_received[s] == 2 * slot_words[s]) begin
+            state[s] = SLOT_CLOSED;
+            slot_wait[s] = $urandom_range(40);
+            jobs_complete++;
+          end
+        end
+      end
+
+      // failures
+      for (int s = 0; s < Slots; s++) begin
+        if (fail[s/2][s%2]) begin
+          check(state[s] == SLOT_OPEN, $sformatf("fail of slot %0d in state %0d", s, state[s]));
+          if (state[s] == SLOT_OPEN && request[slot_id[s]].done &&
+              request[slot_id[s]].mode != MODE_NORMAL) begin
+            word_fails++;
+          end
+          if (state[s] == SLOT_OPEN) begin
+            state[s] = SLOT_CLOSED;
+            slot_failed[s] = 1;
+            slot_wait[s] = $urandom_range(40);
+            jobs_failed++;
+          end
+        end
+      end
+
+      // aborts end waiting and open slots of the context
+      for (int s = 0; s < Slots; s++) begin
+        if (abort[slot_ctx[s]] && (state[s] == SLOT_WANT || state[s] == SLOT_OPEN)) begin
+          state[s] = SLOT_CLOSED;
+          slot_aborted[s] = 1;
+          slot_wait[s] = $urandom_range(40);
+          jobs_aborted++;
+        end
+      end
+
+      if (dropped) drops++;
+
+      // key manager words
+      if (key_in_valid && key_in_ready) begin
+        words_sent++;
+      end
+      if (!key_in_valid || key_in_ready) begin
+        int candidates[$];
+        key_in_valid <= 1'b0;
+        for (int i = 0; i < KeyIds; i++) begin
+          if (open_id[i] && request[i].mode != MODE_SILENT &&
+              (!request[i].done || (request[i].mode != MODE_NORMAL && !request[i].late_sent))) begin
+            candidates.push_back(i);
+          end
+        end
+        if (chance(2)) begin
+          // a word for an ID with no open request
+          int id;
+          id = $urandom_range(KeyIds - 1);
+          if (!open_id[id]) begin
+            key_in_valid <= 1'b1;
+            key_in_id <= KeyIdBits'(id);
+            key_in_data <= 64'hDEAD_0000_0000_0000 | 64'(id);
+            key_in_last <= chance(50);
+            key_in_error <= chance(10);
+            stray_words++;
+          end
+        end else if (candidates.size() > 0 && chance(80)) begin
+          int id;
+          int index;
+          bit final_word;
+          id = candidates[$urandom_range(candidates.size()-1)];
+          if (request[id].done) request[id].late_sent = 1;
+          index = request[id].sent;
+          final_word = (index == 2 * request[id].words - 1);
+          key_in_valid <= 1'b1;
+          key_in_id <= KeyIdBits'(id);
+          key_in_data <= word_value(slot_handle[request[id].slot], index);
+          key_in_last <= final_word;
+          key_in_error <= 1'b0;
+          request[id].sent++;
+          if (request[id].late_sent) begin
+            stray_words++;
+          end else if (index == request[id].bad_at) begin
+            case (request[id].mode)
+              MODE_ERROR: key_in_error <= 1'b1;
+              MODE_EARLY_LAST: key_in_last <= 1'b1;
+              MODE_NO_LAST: key_in_last <= 1'b0;
+              default: ;
+            endcase
+            request[id].done = 1;
+          end else if (final_word) begin
+            request[id].done = 1;
+          end
+        end
+      end
+
+      // result packets, one slot at a time
+      if (res_valid && res_ready) begin
+        res_index++;
+        if (res_index == res_length) begin
+          res_valid <= 1'b0;
+          if (slot_granted[res_slot]) used_id[slot_id[res_slot]] = 0;
+          if (slot_granted[res_slot]) sent_id[slot_id[res_slot]] = 0;
+          if (slot_granted[res_slot]) open_id[slot_id[res_slot]] = 0;
+          state[res_slot] = SLOT_IDLE;
+          res_slot = -1;
+        end else begin
+          res_data <= {32'hC0DE_0000, 32'(res_index)};
+          res_last <= (res_index + 1 == res_length);
+        end
+      end
+      if (res_slot < 0) begin
+        for (int s = 0; s < Slots && res_slot < 0; s++) begin
+          if (state[s] == SLOT_CLOSED && slot_wait[s] == 0) begin
+            bit owed;
+            res_slot   = s;
+            res_index  = 0;
+            res_length = $urandom_range(1, 6);
+            state[s]   = SLOT_SENDING;
+            if (slot_granted[s]) open_id[slot_id[s]] = 0;
+            owed = slot_granted[s] && sent_id[slot_id[s]];
+            if (slot_granted[s] && !sent_id[slot_id[s]]) withdrawn++;
+            res_valid <= 1'b1;
+            res_key_valid <= slot_granted[s];
+            res_id <= KeyIdBits'(slot_granted[s] ? slot_id[s] : 0);
+            res_data <= {32'hC0DE_0000, 32'd0};
+            res_last <= (res_length == 1);
+            res_status <= slot_failed[s] ? ST_KEY_ERROR : slot_aborted[s] ? ST_ABORTED : ST_DONE;
+            for (int k = 0; k < res_length; k++) begin
+              if (owed) begin
+                expect_out.push_back({32'hC0DE_0000, 32'(k)});
+                expect_out_id.push_back(slot_id[s]);
+                expect_out_last.push_back(k + 1 == res_length);
+              end
+            end
+            if (owed) packets_out++;
+            else packets_discarded++;
+          end
+        end
+      end
+      for (int s = 0; s < Slots; s++) if (slot_wait[s] > 0) slot_wait[s]--;
+
+      // result words on the port
+      if (key_out_valid && key_out_ready) begin
+        check(expect_out.size() > 0, "result word not expected");
+        if (expect_out.size() > 0) begin
+          check(
+              key_out_data == expect_out[0] && 32'(key_out_id) == expect_out_id[0] &&
+                key_out_last == expect_out_last[0],
+              $sformatf(
+              "result word %h id %0d, expected %h id %0d",
+              key_out_data,
+              key_out_id,
+              expect_out[0],
+              expect_out_id[0]
+              ));
+          void'(expect_out.pop_front());
+          void'(expect_out_id.pop_front());
+          void'(expect_out_last.pop_front());
+        end
+      end
+
+      // new jobs
+      for (int s = 0; s < Slots; s++) begin
+        if (state[s] == SLOT_IDLE && jobs_started < Jobs && chance(10)) begin
+          state[s] = SLOT_WANT;
+          slot_ctx[s] = $urandom_range(NumCtx - 1);
+          slot_words[s] = $urandom_range(1, 32);
+          slot_handle[s] = $urandom;
+          slot_granted[s] = 0;
+          slot_received[s] = 0;
+          slot_failed[s] = 0;
+          slot_aborted[s] = 0;
+          jobs_started++;
+        end
+      end
+
+      drive_requests();
+      word_ready <= NC'($urandom);
+      key_req_ready <= silent_phase ? chance(2) : chance(60);
+      key_out_ready <= chance(70);
+    end
+  end
+
+  // SEQUENCE
+  // Aborts come in short pulses on one context. A stretch in which the key
+  // manager takes few requests and sends no words makes requests time out.
+  initial begin
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    fork
+      begin
+        while (jobs_started < Jobs) begin
+          repeat ($urandom_range(200, 2000)) @(posedge clk);
+          abort[$urandom_range(NumCtx-1)] <= 1'b1;
+          repeat ($urandom_range(1, 20)) @(posedge clk);
+          abort <= '0;
+        end
+      end
+      begin
+        repeat (20000) @(posedge clk);
+        silent_phase = 1;
+        repeat (3000) @(posedge clk);
+        silent_phase = 0;
+      end
+    join_any
+    for (int t = 0; t < 20000; t++) begin
+      bit idle;
+      idle = (res_slot < 0) && expect_out.size() == 0;
+      for (int s = 0; s < Slots; s++) if (state[s] != SLOT_IDLE) idle = 0;
+      if (idle) break;
+      @(posedge clk);
+    end
+    repeat (10) @(posedge clk);
+    for (int s = 0; s < Slots; s++) begin
+      check(state[s] == SLOT_IDLE, $sformatf("slot %0d stuck in state %0d", s, state[s]));
+    end
+    check(expect_out.size() == 0, "result words missing");
+    check(words_sent == words_forwarded + drops + word_fails, $sformatf(
+          "%0d words sent, %0d forwarded, %0d dropped, %0d failing",
+          words_sent,
+          words_forwarded,
+          drops,
+          word_fails
+          ));
+    check(
+        jobs_complete > 500 && jobs_failed > 50 && jobs_aborted > 10 && drops > 50 &&
+          withdrawn > 0 && packets_discarded > 0,
+        "cases not exercised");
+    $display("jobs %0d: complete %0d, failed %0d, aborted %0d", jobs_started, jobs_complete,
+             jobs_failed, jobs_aborted);
+    $display("words sent %0d, forwarded %0d, dropped %0d, stray %0d", words_sent, words_forwarded,
+             drops, stray_words);
+    $display("packets %0d, discarded %0d, withdrawn requests %0d", packets_out, packets_discarded,
+             withdrawn);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed == 0) $display("TEST unit_key PASS");
+    else $display("TEST unit_key FAIL");
+    $finish;
+  end
+
+  initial begin
+    #50_000_000;
+    check(0, "timeout");
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
