@@ -11,7 +11,8 @@ module slx_red
     localparam int unsigned CW = 64 * slx_const_words(W)
 ) (
     input logic clk_i,
-    input logic rst_ni, // assertions only, the datapath is never reset
+    input logic rst_ni,  // assertions only, the datapath is never reset
+    input logic zeroize_end_i,  // last cycle of a zeroization, assertions only
 
     input logic [NS-1:0][AbLines-1:0] sel_a_i,
     input logic [NS-1:0][AbLines-1:0] sel_b_i,
@@ -313,6 +314,14 @@ module slx_red
   assign view_ab_carry_o = ab_carry_q;
   assign view_bz_sum_o   = bz_sum_q;
   assign view_bz_carry_o = bz_carry_q;
+
+  // ZEROIZATION
+  logic state_cleared;
+
+  assign state_cleared = a0_q == '0 && b0_q == '0 && a3_q == '0 && b3_q == '0 && ab_sum_q == '0 &&
+      ab_carry_q == '0 && bz_sum_q == '0 && bz_carry_q == '0 && zero_q == '0;
+
+  `SLX_ASSERT(Zeroized, zeroize_end_i |=> state_cleared, clk_i, rst_ni)
 
 `ifdef SLX_BOUND_CHECK
   // BOUND CHECK, simulation at small W only
