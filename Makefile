@@ -74,6 +74,7 @@ test-unit:
 	@$(RUN) unit_red_loop scripts/unit.sh red_loop formal/slx_fv_red_props.sv formal/slx_fv_ctl_props.sv formal/slx_fv_red_bind.sv
 	@$(RUN) unit_dma scripts/unit.sh dma dv/unit/common/tb_util_pkg.sv dv/unit/common/tb_axi_mem.sv
 	@$(RUN) unit_cpl scripts/unit.sh cpl dv/unit/common/tb_util_pkg.sv dv/unit/common/tb_axi_mem.sv
+	@$(RUN) unit_key scripts/unit.sh key
 
 test-core:
 	@scripts/core_tests.sh

@@ -388,6 +388,7 @@ module slx_key
                         rst_ni)
   `SLX_ASSERT(IdAvailable, !pick_found || id_found, clk_i, rst_ni)
   `SLX_ASSERT(IdBound, ids_in_use <= 32'(2 * Entries), clk_i, rst_ni)
+  `SLX_ASSERT(GrantNotAborted, req_load |-> !abort_all[stage_req_ctx_i[pick_core]], clk_i, rst_ni)
   `SLX_ASSERT(GrantToFreeEntry, req_load |-> !busy_q[pick_entry], clk_i, rst_ni)
   `SLX_ASSERT(OpenIsUsed, (id_open_q & ~id_used_q) == '0, clk_i, rst_ni)
   `SLX_ASSERT(SentIsUsed, (id_sent_q & ~id_used_q) == '0, clk_i, rst_ni)

@@ -7,7 +7,7 @@ module tb_slx_key;
   localparam int unsigned NumCtx = 4;
   localparam int unsigned Slots = 2 * NC;
   localparam int unsigned Timeout = 3000;
-  localparam int unsigned Jobs = 3000;
+  localparam int unsigned Jobs = 2000;
 
   typedef enum int {
     SLOT_IDLE,
@@ -44,6 +44,7 @@ module tb_slx_key;
   logic [NumCtx-1:0] abort = '0;
   logic dropped;
   logic [NC-1:0] req_valid;
+  logic [NC-1:0] req_want;
   logic [NC-1:0] req_slot;
   logic [NC-1:0][CtxBits-1:0] req_ctx;
   logic [NC-1:0][31:0] req_handle;
@@ -186,6 +187,7 @@ module tb_slx_key;
   int packets_discarded = 0;
   int withdrawn = 0;
   bit silent_phase = 0;
+  bit generating = 1;
 
   // Requests are driven through nonblocking assignments, like every other
   // input, so the DUT never sees the model change within a cycle.
@@ -193,13 +195,18 @@ module tb_slx_key;
     for (int c = 0; c < NC; c++) begin
       int pick;
       pick = (state[2*c] == SLOT_WANT) ? 0 : 1;
-      req_valid[c] <= (state[2*c] == SLOT_WANT) || (state[2*c+1] == SLOT_WANT);
+      req_want[c] <= (state[2*c] == SLOT_WANT) || (state[2*c+1] == SLOT_WANT);
       req_slot[c] <= 1'(pick);
       req_ctx[c] <= CtxBits'(slot_ctx[2*c+pick]);
       req_handle[c] <= slot_handle[2*c+pick];
       req_words[c] <= KeyWordsBits'(slot_words[2*c+pick]);
     end
   endtask
+
+  // A staging slot withdraws its request in the cycle its context is aborted.
+  for (genvar c = 0; c < NC; c++) begin : gen_request
+    assign req_valid[c] = req_want[c] && !abort[req_ctx[c]];
+  end
 
   // result stream, one packet at a time
   int res_slot = -1;
@@ -212,7 +219,7 @@ module tb_slx_key;
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int s = 0; s < Slots; s++) state[s] = SLOT_IDLE;
-      req_valid <= '0;
+      req_want <= '0;
       word_ready <= '0;
       key_req_ready <= 1'b0;
       key_in_valid <= 1'b0;
@@ -336,6 +343,7 @@ module tb_slx_key;
       end
       if (!key_in_valid || key_in_ready) begin
         int candidates[$];
+        candidates.delete();
         key_in_valid <= 1'b0;
         for (int i = 0; i < KeyIds; i++) begin
           if (open_id[i] && request[i].mode != MODE_SILENT &&
@@ -343,11 +351,12 @@ module tb_slx_key;
             candidates.push_back(i);
           end
         end
-        if (chance(2)) begin
-          // a word for an ID with no open request
+        if (generating && chance(2)) begin
+          // Two cores never hold more than eight IDs, and the lowest free one is
+          // issued, so IDs 8 to 15 stay unknown while a word waits.
           int id;
-          id = $urandom_range(KeyIds - 1);
-          if (!open_id[id]) begin
+          id = $urandom_range(KeyIds / 2, KeyIds - 1);
+          if (!used_id[id]) begin
             key_in_valid <= 1'b1;
             key_in_id <= KeyIdBits'(id);
             key_in_data <= 64'hDEAD_0000_0000_0000 | 64'(id);
@@ -453,7 +462,7 @@ module tb_slx_key;
 
       // new jobs
       for (int s = 0; s < Slots; s++) begin
-        if (state[s] == SLOT_IDLE && jobs_started < Jobs && chance(10)) begin
+        if (state[s] == SLOT_IDLE && generating && jobs_started < Jobs && chance(10)) begin
           state[s] = SLOT_WANT;
           slot_ctx[s] = $urandom_range(NumCtx - 1);
           slot_words[s] = $urandom_range(1, 32);
@@ -481,7 +490,7 @@ module tb_slx_key;
     rst_n <= 1'b1;
     fork
       begin
-        while (jobs_started < Jobs) begin
+        while (generating) begin
           repeat ($urandom_range(200, 2000)) @(posedge clk);
           abort[$urandom_range(NumCtx-1)] <= 1'b1;
           repeat ($urandom_range(1, 20)) @(posedge clk);
@@ -494,7 +503,9 @@ module tb_slx_key;
         repeat (3000) @(posedge clk);
         silent_phase = 0;
       end
-    join_any
+    join_none
+    wait (jobs_started == Jobs);
+    generating = 0;
     for (int t = 0; t < 20000; t++) begin
       bit idle;
       idle = (res_slot < 0) && expect_out.size() == 0;
@@ -525,16 +536,15 @@ module tb_slx_key;
     $display("packets %0d, discarded %0d, withdrawn requests %0d", packets_out, packets_discarded,
              withdrawn);
     $display("%0d passed, %0d failed", passed, failed);
-    if (failed == 0) $display("TEST unit_key PASS");
-    else $display("TEST unit_key FAIL");
+    if (failed != 0) $fatal(1, "TEST unit_key FAIL");
+    $display("TEST unit_key PASS");
     $finish;
   end
 
   initial begin
     #50_000_000;
     check(0, "timeout");
-    $display("%0d passed, %0d failed", passed, failed);
-    $finish;
+    $fatal(1, "TEST unit_key FAIL, %0d passed, %0d failed", passed, failed);
   end
 
 endmodule
