@@ -14,7 +14,7 @@ WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "waiver"]
 
 # UNITS BY ROLE
-CONTROL = ["slx_ctl", "slx_seq", "slx_ring", "slx_regs", "slx_dma", "slx_cpl"]
+CONTROL = ["slx_ctl", "slx_seq", "slx_ring", "slx_regs", "slx_dma", "slx_cpl", "slx_key"]
 DATAPATH = ["slx_red", "slx_cpa", "slx_chk", "slx_stage"]
 PER_ROLE = 15
 
@@ -31,6 +31,7 @@ TESTS = {
     "slx_dma": "unit_dma",
     "slx_cpl": "unit_cpl",
     "slx_stage": "unit_stage",
+    "slx_key": "unit_key",
 }
 
 # FAULT OPERATORS, tried in this order, first match wins
