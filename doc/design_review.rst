@@ -42,8 +42,9 @@ list carries it.
      - medium
      - A secret record carries only DONE, KEY_ERROR, ABORTED or FAULT and a
        zero count. The operand status goes on the key result stream only.
-     - Planned (key unit not built). Secret descriptors end with KEY_ERROR
-       until then.
+     - ``unit_cpl`` checks secret records and the status on the key stream,
+       and ``SecretRecordClean`` in ``slx_cpl`` asserts it on every record.
+       The top test ``key_status`` is planned.
    * - 4
      - Context A's long constant-time job followed by twelve invalid
        descriptors filled a shared reorder table, and context B stopped.
@@ -68,8 +69,10 @@ list carries it.
      - A clearing sweep after reset before any dispatch or debug access. The
        AXI and key-port partners must be reset with the engine.
      - Top test ``reset_traffic`` (reset in mid traffic, access in the first
-       cycles after reset) and core runs ``core_*_resets``. The secret part
-       is planned.
+       cycles after reset) and core runs ``core_*_resets``. The staging and
+       result slot sweeps are asserted (``SweepCleared``) and checked by
+       ``unit_stage`` and ``unit_cpl``. The top test ``key_reset_sweep`` is
+       planned.
    * - 7
      - A halted core was given a secret job, after which debug access was
        refused and both contexts stopped.
@@ -109,7 +112,9 @@ list carries it.
      - Every key request carries an ID that each operand word returns.
        Words are routed by ID, and a word count that disagrees with last
        ends only that job with KEY_ERROR.
-     - Specified in the interface. Planned (key unit not built).
+     - ``unit_key`` (early and missing last, error words, interleaved
+       requests, late words after an ID is reused). The top test
+       ``key_framing`` is planned.
    * - 12
      - A key manager that accepts requests and sends no words lets one
        context's secret jobs take every staging slot, and abort cannot free
@@ -117,7 +122,9 @@ list carries it.
      - high
      - A per-request timeout (KEY_TIMEOUT). Timeout or abort ends the job,
        frees its slot and drops late words by ID.
-     - Specified in the interface. Planned (key unit not built).
+     - ``unit_key`` (a silent key manager, withdrawn requests, aborts of
+       open and unaccepted requests). The top tests ``key_timeout`` and
+       ``key_abort`` are planned.
    * - 13
      - Sixteen posted jobs, eight fetched, then an abort. If fetch later
        resumes at the old head, cancelled descriptors run into buffers that
@@ -135,4 +142,6 @@ list carries it.
      - The request ID is carried on the result stream, and every accepted
        request gets exactly one result packet, status only when the job
        failed.
-     - Specified in the interface. Planned (key unit not built).
+     - ``unit_key`` (one packet per accepted request, with its ID, and
+       none for a withdrawn one) and ``unit_cpl`` (packet length and data
+       per outcome). The top test ``key_result_id`` is planned.

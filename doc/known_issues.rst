@@ -8,11 +8,17 @@ as ``check:NAME``, and the test summary reports it without failing the run.
 Features not built
 ------------------
 
-- The key unit (``slx_key``) is not built. The key port is present and idle,
-  and ``slx_ring`` completes every secret descriptor with KEY_ERROR. The key
-  port rules of the interface specification (request IDs, timeout, one result
-  packet per request), zeroization after a secret job and design review rows
-  3, 6 (secret part), 11, 12 and 14 are untested.
+- The key unit is built and has its own testbench (``unit_key``), but no
+  top-level test runs a secret job yet. Design review rows 3, 6 (secret
+  part), 11, 12 and 14 are covered at unit level only.
+- The core does not yet clear its own registers after a secret job, and it
+  has no ``secret_o`` output. ``slx_top`` ties ``core_secret`` low, so the
+  debug permission term is ``stage_secret`` alone. That term still covers a
+  running job, because its staging slot stays taken until the core hands the
+  result on.
+- ``slx_regs`` does not yet take the dropped-word pulse (KEY_DROPPED) or the
+  per-core secret flags, and ``slx_top`` ties ``core_halted`` low. The wires
+  ``key_dropped``, ``secret_busy`` and ``core_halted`` wait in ``slx_top``.
 - Debug halt, step and state readout are not built. The debug window answers
   SLVERR unless debug is permitted and otherwise reads zero. The permission
   does not yet include the "no secret job on the selected core" term. Design
@@ -123,5 +129,17 @@ Weaknesses and open points
   before that arbiter moved into the shared round-robin picker. Its line is
   gone and the row left the table. The default index is read only when no
   request is found, so the fault is believed equivalent, but no proof was run.
+- ``slx_ring`` checks ``core_halted_i`` when it picks a core. A halt that is
+  set in the one cycle between the pick and the staging handshake still
+  lets that secret job be staged on the halted core.
+- A key word that arrives in the same cycle as its request's handshake is
+  dropped, because the request opens at the end of that cycle. The key
+  manager must answer from the next cycle on.
+- The ID pool is sized for four IDs per core (two staging slots and two
+  result slots). A change that lets a core hold more secret jobs at once
+  must grow the ID field, which ``slx_key`` checks at elaboration.
+- The cycle count of a constant-time secret job includes the key manager's
+  answer and the key result stream's backpressure, so it is fixed only for a
+  key manager of fixed timing.
 - ``duplicates`` still lists same-shape runs in port lists, instance
   connections and testbench signal declarations. They were left as they are.

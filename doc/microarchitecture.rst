@@ -171,10 +171,27 @@ slx_stage
 
    // parameters W, NUM_CTX, ClientId (= 1 + core index)
    output logic                        clear_done_o,
+   output logic                        secret_o,         // a slot holds a secret job
    input  logic                        disp_valid_i,
    input  slx_job_t                    disp_job_i,
    output logic                        disp_ready_o,     // a slot is free
    input  logic            [NX-1:0]    abort_i,
+   // key requests and operand words from slx_key
+   output logic                        key_req_valid_o,  // a secret slot needs an ID
+   output logic                        key_req_slot_o,
+   output logic            [3:0]       key_req_ctx_o,
+   output logic            [31:0]      key_req_handle_o,
+   output logic            [5:0]       key_req_words_o,
+   input  logic                        key_grant_i,      // same cycle, no hold
+   input  logic            [3:0]       key_grant_id_i,
+   input  logic                        key_word_valid_i,
+   output logic                        key_word_ready_o, // low while a read beat arrives
+   input  logic                        key_word_slot_i,
+   input  logic                        key_word_operand_i,
+   input  logic            [5:0]       key_word_index_i,
+   input  logic            [63:0]      key_word_data_i,
+   input  logic                        key_word_last_i,  // final word of the operand
+   input  logic            [1:0]       key_fail_i,       // per slot, ends it with KEY_ERROR
    // operand reads
    output logic                        rd_req_valid_o,
    output dma_rd_req_t                 rd_req_o,
@@ -201,6 +218,21 @@ swap. A stream may be restarted for a rerun. An abort of the job's context
 turns a staged job into ``op_status = ST_ABORTED``. Read beats that arrive
 for an aborted or failed slot are dropped, and the slot is released only
 after its last beat.
+
+A secret job makes no operand read. Its slot asks ``slx_key`` for an ID and
+then takes key words, which enter through the same intake register as read
+beats. A read beat has no ready, so it wins that register and the key word
+waits a cycle. A key word fills one 64-bit half of a beat row, and the final
+word of an operand with an odd word count also clears the upper half, which
+the funnel shift reads.
+
+Each slot has its own four banks. When the core releases a secret slot, the
+slot clears one row of every bank per cycle for ``ceil(W/128)`` cycles,
+then reads row 0 back so that no bank output register keeps a secret word,
+and clears its trailing-zero, bit-length, power and swap registers. It is
+free again after ``ceil(W/128) + 1`` cycles. The other slot fills and streams
+meanwhile. The intake, scan and word output registers return to zero in
+every cycle that carries no beat or word.
 
 slx_core
 ~~~~~~~~
@@ -256,6 +288,14 @@ slx_cpl
    input  logic            [NC-1:0]    res_done_valid_i,
    input  slx_result_t     [NC-1:0]    res_done_i,
    output logic            [NC-1:0]    res_done_ready_o,
+   // secret results to slx_key
+   output logic                        key_valid_o,
+   input  logic                        key_ready_i,
+   output logic                        key_id_valid_o,   // the job was given an ID
+   output logic            [3:0]       key_id_o,
+   output logic            [63:0]      key_data_o,
+   output logic                        key_last_o,
+   output slx_status_e                 key_status_o,
    // error path from slx_ring
    input  logic                        err_valid_i,
    input  slx_job_t                    err_job_i,
@@ -290,6 +330,71 @@ ring size, and the
 record with the next expected sequence number of its context bypasses it.
 The expected number of a context returns to zero when the context is
 enabled.
+
+A secret result never goes to the DMA. When it reaches the head of its
+core's slots, one packet engine reads it word by word into a four-entry word
+FIFO that clears each entry as it leaves. Once the last word has left the
+FIFO, the slot clears one row of both banks per cycle for ``3*FW/2`` cycles
+and then reads row 0 back, ``3*FW/2 + 1`` cycles in all. Only then does the
+job's record enter the reorder path, as a result without a memory write.
+Each slot has its own pair of banks, so the core can fill the other slot
+during the clearing. The packet length and data follow the key port rules of
+the interface specification, and the data is forced to zero when the core
+left no result fields (``write_data`` clear).
+
+slx_key
+~~~~~~~
+
+.. code-block:: systemverilog
+
+   // parameters NUM_CORES, NUM_CTX
+   input  logic            [NX-1:0]    abort_i,
+   input  logic            [31:0]      key_timeout_i,
+   output logic                        dropped_o,        // one pulse per dropped word
+   // staging slots, one request and one word channel per core
+   input  logic            [NC-1:0]    stage_req_valid_i,
+   ...                                                   // slot, ctx, handle, words
+   output logic            [NC-1:0]    stage_grant_o,
+   output logic            [3:0]       stage_grant_id_o,
+   output logic            [NC-1:0]    word_valid_o,
+   input  logic            [NC-1:0]    word_ready_i,
+   ...                                                   // slot, operand, index, data, last
+   output logic            [NC-1:0][1:0] fail_o,
+   // result words from slx_cpl
+   input  logic                        res_valid_i,
+   output logic                        res_ready_o,
+   ...                                                   // id_valid, id, data, last, status
+   // and the key port of slx_top
+
+``slx_key`` keeps an entry per staging slot (``2*NUM_CORES``) and a table of
+the 16 IDs. A round-robin pick among the cores' slots that need an ID grants
+the lowest free ID and loads the single request register, in the same cycle
+as the grant. An ID stays in use until the last word of its result packet
+has left, which bounds IDs in use to four per core (two staging slots and
+two result slots), so 16 IDs cover four cores and the grant never waits for
+one.
+
+- Operand words enter a two-entry FIFO, so ``key_in_ready_o`` is a flop. The
+  head is looked up by ID, counted against the entry's ``2*ceil(w/64)``
+  words and sent to its core with the slot, operand, word index and the
+  operand's final-word flag. A word that breaks framing or carries
+  ``error`` ends the entry and pulses ``fail_o`` for its slot.
+- A word records on arrival whether its ID was open and the ID's issue bit,
+  which flips on every grant of that ID. It is dropped unless both still
+  match at the head, so a late word cannot reach a later request that
+  reuses the ID while the word waits behind a stalled core.
+- Each entry has a down-counter loaded with KEY_TIMEOUT at the grant. At zero
+  the entry ends with ``fail_o``. An abort of the entry's context ends it
+  without ``fail_o``, because the slot sees the abort itself.
+- A request still in the request register when its entry ends is withdrawn.
+  Its ID stays in use until the job's status-only result passes through,
+  which is then discarded, as is the result of a job that never got an ID.
+- The result stream passes straight from ``slx_cpl`` to the port, with no
+  storage in ``slx_key``.
+
+The stage never requests an ID for a slot whose context is being aborted in
+that cycle, which ``slx_key`` asserts. ``slx_ring`` does not dispatch a
+secret job to a core whose ``core_halted_i`` bit is set.
 
 Reduction core
 --------------

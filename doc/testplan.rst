@@ -96,7 +96,20 @@ after the reduction that must cause a flagged rerun (one upset) or FAULT
 corner set and 20 constant-time random pairs run. ``unit_red_loop`` runs
 every W = 8 pair through ``slx_red`` and ``slx_ctl`` with the proof
 properties bound in as concurrent assertions. The ring, DMA, completion,
-staging and FIFO units have their own testbenches under ``dv/unit``.
+staging, key and FIFO units have their own testbenches under ``dv/unit``.
+
+``unit_key`` drives ``slx_key`` from two stand-in cores with two staging
+slots each and a key manager model with random stalls on all three
+channels. Its requests answer with interleaved words, and about a fifth of
+them break (an error word, an early or missing last, or silence until
+KEY_TIMEOUT), each followed by a late word. Stray words use IDs that are
+never issued, aborts pulse on random contexts, and a stretch of refused
+requests makes requests time out before they are accepted. The testbench
+checks every routed word against its slot, that no ID is issued twice while
+in use, that exactly the accepted requests get their result packet, and
+that every word sent is either routed, dropped (counted by the
+``dropped_o`` pulses) or the word that failed its request. ``unit_cpl``
+checks the length, data and status of every secret result packet.
 
 Planned tests
 -------------

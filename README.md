@@ -42,9 +42,13 @@ the canonical inverse, followed by an in-order completion record.
   writes outstanding. Result data is written and acknowledged before its
   record, and records are posted in submission order per context.
 - Post-reset clearing sweep of the datapath and RAMs before any dispatch.
+- Secret jobs take their operands from the key manager port and return their
+  results there, with up to two requests open per core, one word per cycle
+  each way, and the staging and result slots cleared after every secret job.
 
-The key unit and the debug window are not built yet, and the upset target is
-missed at W = 64. `doc/known_issues.rst` lists everything that is missing or failing.
+The debug window is not built yet, no top-level test runs a secret job yet,
+and the upset target is missed at W = 64. `doc/known_issues.rst` lists
+everything that is missing or failing.
 
 ## Layout
 
