@@ -116,8 +116,8 @@ that is ``2*NUM_CORES``. The key manager answers each request with exactly
 ``2*ceil(w/64)`` words carrying the request's ID, first ``a0`` from word 0
 upward, then ``b0``, with ``last`` on the final word only. Words of different
 requests may interleave in any order. A request's words may start in the
-cycle after its handshake, and a word presented earlier counts as a word
-for an ID that is not open. The engine accepts one operand word per cycle
+cycle after its handshake. A word accepted in that cycle or earlier is
+dropped as a word for an ID that is not open. The engine accepts one operand word per cycle
 and sends one result word per cycle.
 
 - An ID is taken from the free IDs when the request is issued, and it
