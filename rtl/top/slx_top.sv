@@ -265,7 +265,6 @@ module slx_top
 
   assign ring_clear_done = 1'b1;
   assign core_halted = '0;
-  assign core_secret = '0;
   assign secret_busy = stage_secret | core_secret;
   assign sweep_done = ring_clear_done & cpl_clear_done & (&stage_clear_done) & (&core_clear_done);
 
@@ -420,6 +419,7 @@ module slx_top
         .rst_ni          (rst_n),
         .clear_done_o    (core_clear_done[core]),
         .busy_o          (core_busy[core]),
+        .secret_o        (core_secret[core]),
         .abort_i         (abort),
         .job_valid_i     (job_valid),
         .job_i           (job),
