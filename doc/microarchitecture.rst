@@ -343,17 +343,16 @@ row. The residues come from two places.
 When the last pass ends, each written field is compared with the residue it
 must have:
 
-====================  ================================  ===========================
-Job                   Field 0                           Fields 1 and 2
-====================  ================================  ===========================
-XGCD                  ``|a + b| * 2**z``                ``cu`` and ``cm``, swapped
-                                                        back when the stage swapped
-INV, invertible       ``c + k*M`` by the inverse check  not written
-INV, not invertible   ``|a + b| * 2**z``                not written
-Constant-time         zero                              zero (XGCD)
-operand error
-INV with ``M = 1``    zero                              not written
-====================  ================================  ===========================
+===========================  ================================  ===========================
+Job                          Field 0                           Fields 1 and 2
+===========================  ================================  ===========================
+XGCD                         ``|a + b| * 2**z``                ``cu`` and ``cm``, swapped
+                                                               back when the stage swapped
+INV, invertible              ``c + k*M`` by the inverse check  not written
+INV, not invertible          ``|a + b| * 2**z``                not written
+Constant-time operand error  zero                              zero (XGCD)
+INV with ``M = 1``           zero                              not written
+===========================  ================================  ===========================
 
 The compare subtracts the expected residue in carry-save form and tests for
 zero without a carry chain (``s + c`` is 0 mod ``p`` when ``s ^ c`` is all
@@ -364,7 +363,7 @@ once and then ends as FAULT with no result written. The compare is
 registered, so the handoff comes at least one cycle after the last write.
 
 Upsets in the CPA output registers, the lanes after their fold and the word
-buffer now change the port residue and are reported. The result RAM of
+buffer change the port residue and are reported. The result RAM of
 ``slx_cpl`` and its read path to the AXI write data and the key port are
 outside the core and are not covered by the residue check.
 
@@ -379,10 +378,10 @@ reduction selects clear ``a``, ``b`` and the Bezout variables, ``a0``,
 on the clear command, and ``slx_chk`` clears its residues and its state. The
 word buffer cannot be cleared in place, so it is emptied, filled with
 ``2**ceil(log2(FW + 4))`` zero words and emptied again, which fixes the
-length at ``Z_core = 2**ceil(log2(FW + 4)) + 2``. In the last cycle
-``slx_seq`` clears the stage facts of the held job and the counts, signs and
-flags taken from the data, and recomputes the job parity. The iteration
-count of a secret result is zero.
+length at ``Z_core = 2**ceil(log2(FW + 4)) + 2``. During ZEROIZE
+``slx_seq`` clears the counts, signs and flags taken from the data, and in
+its last cycle the stage facts of the held job, with the job parity
+recomputed. The iteration count of a secret result is zero.
 
 ``zeroize_end`` marks the last ZEROIZE cycle. ``slx_seq``, ``slx_red``,
 ``slx_ctl``, ``slx_cpa``, ``slx_cpa_lane`` and ``slx_chk`` each assert that

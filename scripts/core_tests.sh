@@ -42,7 +42,7 @@ export -f run
       1024)
         echo "1024 corners_W1024 plain +MINW=257"
         echo "1024 random_W1024 ct +CT=1 +MAX=20"
-        echo "1024 random_W1024 secret_ct +SECRET=1 +CT=1 +MAX=10"
+        echo "1024 random_W1024 secret_ct +SECRET=1 +CT=1 +MAX=20"
         sets=""
         ;;
       *) sets="random_W$w corners_W$w" ;;
