@@ -43,6 +43,7 @@ module tb_slx_red_loop
   ) u_red (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .zeroize_end_i  (1'b0),
       .sel_a_i        (sel_a),
       .sel_b_i        (sel_b),
       .sel_u_i        (sel_u),
@@ -73,6 +74,7 @@ module tb_slx_red_loop
   ) u_ctl (
       .clk_i        (clk),
       .rst_ni       (rst_n),
+      .zeroize_end_i(1'b0),
       .cmd_i        (cmd),
       .bitlen_a_i   (bit_length(a0)),
       .bitlen_b_i   (bit_length(b0)),
