@@ -679,8 +679,8 @@ or at once for a record of a descriptor with the irq flag. Setting the bit
 resets the count and the timer. The error bit is set when the context enters
 ERROR.
 
-Zeroization
------------
+Core zeroization
+----------------
 
 After every secret job the core clears everything that held the job's
 operands, intermediate values or results, and only then hands the result
