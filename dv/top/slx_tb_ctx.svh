@@ -211,7 +211,8 @@ class slx_tb_ctx;
       slx_tb_error($sformatf("%s: record carries index %0d", where, index));
       return;
     end
-    if (flags != {phase, 7'h0}) slx_tb_error($sformatf("%s: flags %h, expected phase %0d", where, flags, phase));
+    if (flags != {phase, 5'h0, job.control[5], 1'b0})
+      slx_tb_error($sformatf("%s: flags %h, expected phase %0d secret %0d", where, flags, phase, job.control[5]));
     if (job.any_status) return;
     if (job.may_abort && status == ST_ABORTED) begin
       if (tag != job.exp_tag) slx_tb_error($sformatf("%s: tag %h, expected %h", where, tag, job.exp_tag));

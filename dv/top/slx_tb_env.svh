@@ -1,9 +1,12 @@
 // Memory, register driver, contexts and the checks that span them
 
+`include "slx_tb_key.svh"
+
 class slx_tb_env extends slx_tb_mem_watch;
 
   slx_tb_mem mem;
   slx_tb_lite lite;
+  slx_tb_key key;
   slx_tb_ctx ctx[$];
   slx_tb_rng rng;
   int unsigned build_width;

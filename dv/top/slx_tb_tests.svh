@@ -35,6 +35,11 @@ class slx_tb_tests;
       "ct_compare": test_ct_compare();
       "sustained": test_sustained();
       "debug_regs": test_debug_regs();
+      "key_basic", "key_framing", "key_dropped", "key_timeout", "key_abort", "key_result_id", "key_reset_sweep",
+      "key_slverr", "key_ct", "key_debug": begin
+        slx_tb_key_tests key_tests = new(env, ctl, rng.next32());
+        key_tests.run(name);
+      end
       default: slx_tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1109,3 +1114,5 @@ class slx_tb_tests;
   endtask
 
 endclass
+
+`include "slx_tb_key_tests.svh"

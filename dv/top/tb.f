@@ -2,5 +2,6 @@
 dv/top/slx_tb_ctl_if.sv
 dv/top/slx_tb_axi_if.sv
 dv/top/slx_tb_axil_if.sv
+dv/top/slx_tb_key_if.sv
 dv/top/slx_tb_pkg.sv
 dv/top/tb_slx_top.sv

@@ -20,17 +20,10 @@ module tb_slx_top #(
       .rst_n(ctl.rst_n)
   );
 
-  // KEY PORT, unused by these tests
-  logic        key_req_valid;
-  logic [ 3:0] key_req_id;
-  logic [31:0] key_req_handle;
-  logic [ 5:0] key_req_words;
-  logic        key_in_ready;
-  logic        key_out_valid;
-  logic [ 3:0] key_out_id;
-  logic [63:0] key_out_data;
-  logic        key_out_last;
-  logic [ 7:0] key_out_status;
+  slx_tb_key_if key (
+      .clk  (clk),
+      .rst_n(ctl.rst_n)
+  );
 
   // DESIGN
   slx_top #(
@@ -93,23 +86,23 @@ module tb_slx_top #(
       .m_axi_rdata_i   (axi.rdata),
       .m_axi_rresp_i   (axi.rresp),
       .m_axi_rlast_i   (axi.rlast),
-      .key_req_valid_o (key_req_valid),
-      .key_req_ready_i (1'b1),
-      .key_req_id_o    (key_req_id),
-      .key_req_handle_o(key_req_handle),
-      .key_req_words_o (key_req_words),
-      .key_in_valid_i  (1'b0),
-      .key_in_ready_o  (key_in_ready),
-      .key_in_id_i     (4'h0),
-      .key_in_data_i   (64'h0),
-      .key_in_last_i   (1'b0),
-      .key_in_error_i  (1'b0),
-      .key_out_valid_o (key_out_valid),
-      .key_out_ready_i (1'b1),
-      .key_out_id_o    (key_out_id),
-      .key_out_data_o  (key_out_data),
-      .key_out_last_o  (key_out_last),
-      .key_out_status_o(key_out_status)
+      .key_req_valid_o (key.req_valid),
+      .key_req_ready_i (key.req_ready),
+      .key_req_id_o    (key.req_id),
+      .key_req_handle_o(key.req_handle),
+      .key_req_words_o (key.req_words),
+      .key_in_valid_i  (key.in_valid),
+      .key_in_ready_o  (key.in_ready),
+      .key_in_id_i     (key.in_id),
+      .key_in_data_i   (key.in_data),
+      .key_in_last_i   (key.in_last),
+      .key_in_error_i  (key.in_error),
+      .key_out_valid_o (key.out_valid),
+      .key_out_ready_i (key.out_ready),
+      .key_out_id_o    (key.out_id),
+      .key_out_data_o  (key.out_data),
+      .key_out_last_o  (key.out_last),
+      .key_out_status_o(key.out_status)
   );
 
   // CYCLES AND RESET RULES
@@ -122,8 +115,8 @@ module tb_slx_top #(
   logic any_ready;
   logic any_valid;
 
-  assign any_ready = axil.awready | axil.wready | axil.arready | axi.rready | axi.bready | key_in_ready;
-  assign any_valid = axil.bvalid | axil.rvalid | axi.awvalid | axi.wvalid | axi.arvalid | key_req_valid | key_out_valid;
+  assign any_ready = axil.awready | axil.wready | axil.arready | axi.rready | axi.bready | key.in_ready;
+  assign any_valid = axil.bvalid | axil.rvalid | axi.awvalid | axi.wvalid | axi.arvalid | key.req_valid | key.out_valid;
 
   always @(posedge clk) begin
     slx_tb_cycle = slx_tb_cycle + 1;
@@ -158,7 +151,6 @@ module tb_slx_top #(
       lite_reads <= reads;
       lite_read_data <= read_data;
     end
-    if (key_req_valid || key_out_valid) slx_tb_error("key port used without a secret job");
   end
 
   // TEST
@@ -185,6 +177,7 @@ module tb_slx_top #(
     ctl.debug_en = 1'b0;
 
     env = new(axi, axil, seed, W, NUM_CTX, NUM_CORES, CreditJobs);
+    env.key = new(key, axi, axil, seed * 11 + 4);
     env.lite.drive_idle();
     env.mem.drive_idle();
     if ($value$plusargs("VECTORS=%s", vectors)) env.load_vectors(vectors);
@@ -193,6 +186,7 @@ module tb_slx_top #(
 
     fork
       env.mem.run();
+      env.key.run();
       env.consumer();
     join_none
     repeat (8) @(negedge clk);

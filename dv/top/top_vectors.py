@@ -152,6 +152,73 @@ def set_abort(rng, W):
     return random_jobs(rng, W, 12, ct=1, opcode=OP_XGCD) + random_jobs(rng, W, 8)
 
 
+# SECRET JOB SETS, each followed by the plain jobs the key tests run beside them
+PLAIN_JOBS = 4
+
+
+def jobs_at(rng, W, count, ct=None, opcode=None):
+    jobs = []
+    for _ in range(count):
+        A, B = random_pair(rng, W, even_b=rng.random() < 0.3)
+        mode = rng.randint(0, 1) if ct is None else ct
+        jobs.append((opcode or rng.choice(model.OPCODES), mode, W, A, B))
+    return jobs
+
+
+def with_plain(rng, W, jobs):
+    return jobs + random_jobs(rng, W, PLAIN_JOBS, ct=0)
+
+
+def set_key_basic(rng, W):
+    jobs = []
+    for w in sorted({W} | ({200} if W >= 256 else set())):
+        pad = 64 * ((w + 63) // 64)
+        for ct in (0, 1):
+            A, B = random_pair(rng, w)
+            k = random_operand(rng, w - 2)
+            n = random_operand(rng, w - 2) | 1
+            jobs += [
+                (OP_XGCD, ct, w, A, B),
+                (OP_INV, ct, w, A, B | 1),
+                (OP_INV, ct, w, 0, n),
+                (OP_INV, ct, w, 3 * k, 3 * n),
+                (OP_XGCD, ct, w, random_operand(rng, w - 3) << 2, random_operand(rng, w - 1) << 1),
+                (OP_XGCD, ct, w, A, 0),
+            ]
+            if pad > w:
+                jobs += [(OP_XGCD, ct, w, A | 1 << rng.randrange(w, pad), B),
+                         (OP_INV, ct, w, A, B | 1 << (pad - 1))]
+    return with_plain(rng, W, jobs)
+
+
+def set_key_ct(rng, W):
+    jobs = []
+    for w in sorted({W} | ({200} if W >= 256 else set())):
+        pad = 64 * ((w + 63) // 64)
+        ones = (1 << w) - 1
+        A, B = random_pair(rng, w)
+        odd = rng.getrandbits(w) | 1 << (w - 1) | 1
+        common = random_operand(rng, w // 2) | 1
+        cases = [
+            (A | 1, odd),
+            (ones, ones - 2),
+            (0, B),
+            (0, 0),
+            (common * 3 % (1 << w), common * 5 % (1 << w)),
+            (A << 1 & ones or 2, B << 3 & ones or 8),
+        ]
+        if pad > w:
+            cases.append((A | 1 << (pad - 1), B))
+        for opcode in model.OPCODES:
+            jobs += [(opcode, 1, w, x, y) for x, y in cases]
+    return with_plain(rng, W, jobs)
+
+
+def set_key_result_id(rng, W):
+    first, second = jobs_at(rng, W, 2, ct=0)
+    return with_plain(rng, W, [first, first, second, second])
+
+
 SETS = {
     "smoke": set_smoke,
     "directed": set_directed,
@@ -161,6 +228,16 @@ SETS = {
     "ct_compare": set_ct_compare,
     "abort": set_abort,
     "random_jobs": lambda rng, W: random_jobs(rng, W, 48),
+    "key_basic": set_key_basic,
+    "key_ct": set_key_ct,
+    "key_result_id": set_key_result_id,
+    "key_framing": lambda rng, W: with_plain(rng, W, jobs_at(rng, W, 12)),
+    "key_dropped": lambda rng, W: with_plain(rng, W, jobs_at(rng, W, 6, ct=0)),
+    "key_timeout": lambda rng, W: with_plain(rng, W, jobs_at(rng, W, 8, ct=0)),
+    "key_abort": lambda rng, W: with_plain(rng, W, jobs_at(rng, W, 12, ct=1, opcode=OP_XGCD)),
+    "key_reset_sweep": lambda rng, W: with_plain(rng, W, jobs_at(rng, W, 6, ct=1, opcode=OP_XGCD)),
+    "key_slverr": lambda rng, W: with_plain(rng, W, jobs_at(rng, W, 4, ct=1, opcode=OP_XGCD)),
+    "key_debug": lambda rng, W: with_plain(rng, W, jobs_at(rng, W, 6, ct=0)),
 }
 
 

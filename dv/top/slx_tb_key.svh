@@ -1,0 +1,460 @@
+// Key manager model, its plans and the secrecy watch on the bus ports
+
+typedef class slx_tb_key_tests;
+typedef class slx_tb_key_request;
+
+typedef enum {
+  KEY_SERVE,       // every word, last on the final one
+  KEY_ERROR_STOP,  // error and last on word at, nothing after
+  KEY_ERROR_ON,    // error on word at, the remaining words follow
+  KEY_EARLY_STOP,  // last on word at, before the final word
+  KEY_EARLY_ON,    // last on word at, the remaining words follow
+  KEY_NO_LAST,     // final word without last, then one more word with last
+  KEY_PARTIAL,     // words below at, then silence
+  KEY_SILENT       // no word at all
+} slx_tb_key_mode_e;
+
+typedef struct {
+  int id;  // negative: any ID that is not open when the word is sent
+  bit [63:0] data;
+  bit last;
+  bit error;
+  bit drop;  // the engine must accept and drop this word
+} slx_tb_key_word_t;
+
+// What the key manager does for one request and what it must get back.
+class slx_tb_key_plan;
+  slx_tb_job job;
+  slx_tb_key_mode_e mode = KEY_SERVE;
+  int unsigned at;
+  int unsigned late;  // words sent with the ID after its result packet
+  int unsigned status;  // status the result packet must carry
+  bit may_abort;  // ABORTED is accepted in place of status
+  bit optional;  // the job may end before its request is sent
+  int latency = -1;  // cycles to the first word, drawn from the model's range when negative
+  slx_tb_key_request request;
+endclass
+
+class slx_tb_key_request;
+  int unsigned id;
+  bit [31:0] handle;
+  int unsigned words;
+  slx_tb_key_plan plan;
+  longint unsigned accepted;  // edge of the request handshake
+  longint unsigned due;  // first edge at which a word may be sent
+  slx_tb_key_word_t stream[$];
+  int unsigned sent;
+  longint unsigned in_cycles[$];
+  bit [63:0] packet[$];
+  int unsigned status;
+  longint unsigned first_out;
+  longint unsigned last_out;
+  bit closed;
+endclass
+
+class slx_tb_key;
+
+  virtual slx_tb_key_if vif;
+  virtual slx_tb_axi_if axi;
+  virtual slx_tb_axil_if axil;
+  slx_tb_rng rng;
+
+  // BEHAVIOUR
+  int unsigned latency_min = 5;
+  int unsigned latency_max = 60;
+  int unsigned req_stall = 20;  // percent of cycles with a ready low or a word held back
+  int unsigned in_gap = 20;
+  int unsigned out_stall = 20;
+
+  // PLANS AND REQUESTS
+  slx_tb_key_plan plans[bit [31:0]][$];  // by handle, in request order
+  slx_tb_key_request open[16];
+  slx_tb_key_request requests[$];  // accepted since the last reset
+  slx_tb_key_word_t extra[$];  // words for IDs that are not open
+  int unsigned dropped;  // words sent since reset that the engine must drop
+  int unsigned cut;  // requests open when reset came
+  int unsigned most_open;
+
+  // IN FLIGHT
+  bit in_driven;
+  slx_tb_key_word_t in_word;
+  slx_tb_key_request in_owner;  // null for a word of extra
+  bit req_held;
+  bit out_held;
+  bit [41:0] req_last;
+  bit [76:0] out_last;
+
+  // SECRECY WATCH
+  bit watch64[bit [63:0]];
+  bit watch32[bit [31:0]];
+  int unsigned beats_checked;
+  int unsigned reads_checked;
+
+  function new(virtual slx_tb_key_if vif, virtual slx_tb_axi_if axi, virtual slx_tb_axil_if axil,
+               int unsigned seed);
+    this.vif = vif;
+    this.axi = axi;
+    this.axil = axil;
+    rng = new(seed);
+  endfunction
+
+  function void set_stalls(int unsigned percent);
+    req_stall = percent;
+    in_gap = percent;
+    out_stall = percent;
+  endfunction
+
+  function void set_latency(int unsigned low, int unsigned high);
+    latency_min = low;
+    latency_max = high;
+  endfunction
+
+  // EXPECTED RESULTS
+  static function int unsigned words_per_operand(slx_tb_job job);
+    return (job.width + 63) / 64;
+  endfunction
+
+  static function bit [63:0] result_word(slx_tb_job job, int unsigned index);
+    int unsigned size = job.field_bytes();
+    bit [63:0] word;
+    for (int unsigned i = 0; i < 8; i++) begin
+      int unsigned offset = 8 * index + i;
+      int unsigned lane = offset / size;
+      int unsigned position = offset % size;
+      slx_tb_big_t value;
+      if (job.opcode == OP_INV) value = job.inv;
+      else if (lane == 0) value = job.g;
+      else if (lane == 1) value = job.field(job.sign_a, job.mag_a);
+      else value = job.field(job.sign_b, job.mag_b);
+      word[8*i+:8] = value[8*position+:8];
+    end
+    return word;
+  endfunction
+
+  // Words a result packet carries: the result fields, or zeros when the job failed.
+  static function int unsigned packet_words(slx_tb_job job, int unsigned status);
+    if (status inside {ST_DONE, ST_NOT_INVERTIBLE} || job.ct) return job.result_bytes() / 8;
+    return 1;
+  endfunction
+
+  // PLANS
+  function slx_tb_key_plan expect_job(slx_tb_job job, slx_tb_key_mode_e mode = KEY_SERVE, int unsigned at = 0,
+                                      int unsigned late = 0);
+    slx_tb_key_plan plan = new();
+    plan.job = job;
+    plan.mode = mode;
+    plan.at = at;
+    plan.late = late;
+    plan.status = mode == KEY_SERVE ? job.status : ST_KEY_ERROR;
+    plans[job.key_handle].push_back(plan);
+    add_watch(job);
+    return plan;
+  endfunction
+
+  function void inject_unknown(int unsigned count);
+    repeat (count) extra.push_back('{-1, {rng.next32(), rng.next32()}, rng.chance(50), 1'b0, 1'b1});
+  endfunction
+
+  function int unsigned open_count();
+    int unsigned count = 0;
+    foreach (open[i]) if (open[i] != null) count++;
+    return count;
+  endfunction
+
+  function bit quiet();
+    return open_count() == 0 && extra.size() == 0 && !in_driven;
+  endfunction
+
+  // Every request answered and every plan used.
+  function void finish();
+    foreach (open[i])
+    if (open[i] != null)
+      slx_tb_error($sformatf("key request ID %0d (handle %h) has no result packet", i, open[i].handle));
+    foreach (plans[handle])
+    foreach (plans[handle][i])
+    if (!plans[handle][i].optional)
+      slx_tb_error($sformatf("no key request for handle %h (%s)", handle, plans[handle][i].job.describe()));
+    slx_tb_note($sformatf(
+                "key port: %0d requests, at most %0d open, %0d words dropped, %0d AXI write beats and %0d register reads watched for %0d secret words",
+                requests.size(),
+                most_open,
+                dropped,
+                beats_checked,
+                reads_checked,
+                watch64.size()
+                ));
+  endfunction
+
+  // SECRECY WATCH
+  function void add_word(bit [63:0] word);
+    if ($countones(word) < 12 || $countones(word) > 52) return;
+    watch64[word] = 1'b1;
+    if ($countones(word[31:0]) >= 6 && $countones(word[31:0]) <= 26) watch32[word[31:0]] = 1'b1;
+    if ($countones(word[63:32]) >= 6 && $countones(word[63:32]) <= 26) watch32[word[63:32]] = 1'b1;
+  endfunction
+
+  // Operand words as sent, as staged after the strip and swap, and the result words.
+  function void add_watch(slx_tb_job job);
+    int unsigned words = words_per_operand(job);
+    slx_tb_big_t a_staged = job.a >> job.power;
+    slx_tb_big_t b_staged = job.b >> job.power;
+    for (int unsigned i = 0; i < words; i++) begin
+      add_word(job.a[64*i+:64]);
+      add_word(job.b[64*i+:64]);
+      add_word(a_staged[64*i+:64]);
+      add_word(b_staged[64*i+:64]);
+    end
+    if (job.status inside {ST_DONE, ST_NOT_INVERTIBLE})
+      for (int unsigned i = 0; i < job.result_bytes() / 8; i++) add_word(result_word(job, i));
+  endfunction
+
+  function void watch_buses();
+    if (axi.w_valid_q && axi.w_ready_q) begin
+      bit [127:0] data = axi.w_q.data;
+      beats_checked++;
+      for (int unsigned offset = 0; offset <= 64; offset += 32)
+      if (watch64.exists(data[offset+:64]))
+        slx_tb_error($sformatf("AXI write beat carries the secret word %h", data[offset+:64]));
+    end
+    if (axil.r_fire_q) begin
+      reads_checked++;
+      if (watch32.exists(axil.rdata_q))
+        slx_tb_error($sformatf("register read returns %h, half of a secret word", axil.rdata_q));
+    end
+  endfunction
+
+  // RESET
+  function void clear();
+    foreach (open[i]) begin
+      if (open[i] != null) cut++;
+      open[i] = null;
+    end
+    plans.delete();
+    requests.delete();
+    extra.delete();
+    dropped = 0;
+    in_driven = 0;
+    in_owner = null;
+    req_held = 0;
+    out_held = 0;
+  endfunction
+
+  function void drive_idle();
+    vif.req_ready = 1'b0;
+    vif.in_valid  = 1'b0;
+    vif.in_id     = '0;
+    vif.in_data   = '0;
+    vif.in_last   = 1'b0;
+    vif.in_error  = 1'b0;
+    vif.out_ready = 1'b0;
+  endfunction
+
+  // REQUESTS
+  function void accept(bit [41:0] fields);
+    slx_tb_key_request request = new();
+    slx_tb_key_plan plan;
+    int unsigned total;
+    bit [63:0] data[$];
+    request.id = fields[41:38];
+    request.handle = fields[37:6];
+    request.words = fields[5:0];
+    request.accepted = slx_tb_cycle;
+    if (open[request.id] != null) slx_tb_error($sformatf("key request ID %0d reused while open", request.id));
+    if (!plans.exists(request.handle) || plans[request.handle].size() == 0) begin
+      slx_tb_error($sformatf("key request ID %0d for handle %h without a secret job", request.id, request.handle));
+      plan = new();
+      plan.mode = KEY_SILENT;
+    end else begin
+      plan = plans[request.handle].pop_front();
+      if (plans[request.handle].size() == 0) plans.delete(request.handle);
+      if (request.words != words_per_operand(plan.job))
+        slx_tb_error($sformatf(
+                     "%s: key request asks for %0d words per operand", plan.job.describe(), request.words));
+      total = 2 * words_per_operand(plan.job);
+      for (int unsigned i = 0; i < total / 2; i++) data.push_back(plan.job.a[64*i+:64]);
+      for (int unsigned i = 0; i < total / 2; i++) data.push_back(plan.job.b[64*i+:64]);
+    end
+    request.plan = plan;
+    plan.request = request;
+
+    // operand stream of the plan
+    case (plan.mode)
+      KEY_SERVE:
+      foreach (data[i]) request.stream.push_back('{request.id, data[i], i == total - 1, 1'b0, 1'b0});
+      KEY_ERROR_STOP, KEY_ERROR_ON, KEY_EARLY_STOP, KEY_EARLY_ON: begin
+        bit error = plan.mode inside {KEY_ERROR_STOP, KEY_ERROR_ON};
+        bit goes_on = plan.mode inside {KEY_ERROR_ON, KEY_EARLY_ON};
+        for (int unsigned i = 0; i < plan.at; i++) request.stream.push_back('{request.id, data[i], 1'b0, 1'b0, 1'b0});
+        request.stream.push_back('{request.id, data[plan.at], !goes_on || !error, error, 1'b0});
+        if (goes_on)
+          for (int unsigned i = plan.at + 1; i < total; i++)
+          request.stream.push_back('{request.id, data[i], i == total - 1, 1'b0, 1'b1});
+      end
+      KEY_NO_LAST: begin
+        foreach (data[i]) request.stream.push_back('{request.id, data[i], 1'b0, 1'b0, 1'b0});
+        request.stream.push_back('{request.id, {rng.next32(), rng.next32()}, 1'b1, 1'b0, 1'b1});
+      end
+      KEY_PARTIAL:
+      for (int unsigned i = 0; i < plan.at; i++) request.stream.push_back('{request.id, data[i], 1'b0, 1'b0, 1'b0});
+      default: ;
+    endcase
+    request.due = slx_tb_cycle + (plan.latency >= 0 ? plan.latency : latency_min + rng.below(
+        latency_max - latency_min + 1));
+    open[request.id] = request;
+    requests.push_back(request);
+    if (open_count() > most_open) most_open = open_count();
+  endfunction
+
+  // RESULT PACKETS
+  function void check_packet(slx_tb_key_request request);
+    slx_tb_key_plan plan = request.plan;
+    slx_tb_job job = plan.job;
+    int unsigned expected;
+    string where;
+    if (job == null) return;
+    where = $sformatf("%s: key result ID %0d", job.describe(), request.id);
+    expected = plan.may_abort && request.status == ST_ABORTED ? ST_ABORTED : plan.status;
+    if (request.status != expected) begin
+      slx_tb_error($sformatf("%s status %h, expected %h", where, request.status, expected));
+      return;
+    end
+    if (request.packet.size() != packet_words(job, expected)) begin
+      slx_tb_error($sformatf(
+                   "%s has %0d words, expected %0d", where, request.packet.size(), packet_words(job, expected)));
+      return;
+    end
+    foreach (request.packet[i]) begin
+      bit [63:0] word = expected inside {ST_DONE, ST_NOT_INVERTIBLE} ? result_word(job, i) : '0;
+      if (request.packet[i] != word) begin
+        slx_tb_error($sformatf("%s word %0d is %h, expected %h", where, i, request.packet[i], word));
+        break;
+      end
+    end
+  endfunction
+
+  function void close(slx_tb_key_request request);
+    request.last_out = slx_tb_cycle;
+    request.closed = 1;
+    open[request.id] = null;
+    check_packet(request);
+
+    // words still to come for this ID become words of a closed ID
+    if (in_driven && in_owner == request) begin
+      void'(request.stream.pop_front());
+      in_owner = null;
+      in_word.drop = 1'b1;
+    end
+    foreach (request.stream[i]) begin
+      slx_tb_key_word_t word = request.stream[i];
+      word.drop = 1'b1;
+      extra.push_back(word);
+    end
+    request.stream.delete();
+    for (int unsigned i = 0; i < request.plan.late; i++)
+    extra.push_back('{request.id, {rng.next32(), rng.next32()}, i + 1 == request.plan.late, 1'b0, 1'b1});
+  endfunction
+
+  function void take_result(bit [76:0] fields);
+    int unsigned id = fields[76:73];
+    slx_tb_key_request request = open[id];
+    if (request == null) begin
+      slx_tb_error($sformatf("key result word with ID %0d, which has no open request", id));
+      return;
+    end
+    if (request.packet.size() == 0) begin
+      request.status = fields[7:0];
+      request.first_out = slx_tb_cycle;
+    end else if (fields[7:0] != request.status) begin
+      slx_tb_error($sformatf("key result ID %0d changes status from %h to %h", id, request.status, fields[7:0]));
+    end
+    request.packet.push_back(fields[72:9]);
+    if (fields[8]) close(request);
+  endfunction
+
+  // EDGE PROCESSING
+  function void sample();
+    if (out_held && (!vif.out_valid_q || vif.out_q != out_last))
+      slx_tb_error("key result word changed or dropped before ready");
+    if (req_held && (!vif.req_valid_q || vif.req_q != req_last))
+      slx_tb_error("key request changed or dropped before ready");
+    out_held = vif.out_valid_q && !vif.out_fire_q;
+    req_held = vif.req_valid_q && !vif.req_fire_q;
+    out_last = vif.out_q;
+    req_last = vif.req_q;
+
+    // word, result, request, so an ID freed at this edge may be requested at the same edge
+    if (vif.in_fire_q) begin
+      if (in_owner != null) begin
+        void'(in_owner.stream.pop_front());
+        in_owner.sent++;
+        in_owner.in_cycles.push_back(slx_tb_cycle);
+      end
+      if (in_word.drop) dropped++;
+      in_driven = 0;
+      in_owner  = null;
+    end
+    if (vif.out_fire_q) take_result(vif.out_q);
+    if (vif.req_fire_q) accept(vif.req_q);
+  endfunction
+
+  function void choose_word();
+    int choices[$];
+    foreach (open[i]) if (open[i] != null && open[i].stream.size() != 0 && open[i].due <= slx_tb_cycle) choices.push_back(i);
+    if (extra.size() != 0) choices.push_back(-1);
+    if (choices.size() == 0 || rng.chance(in_gap)) return;
+    begin
+      int choice = choices[rng.below(choices.size())];
+      if (choice >= 0) begin
+        in_owner = open[choice];
+        in_word  = in_owner.stream[0];
+      end else begin
+        in_owner = null;
+        in_word  = extra.pop_front();
+        if (in_word.id < 0) begin
+          int free[$];
+          foreach (open[i]) if (open[i] == null) free.push_back(i);
+          if (free.size() == 0) begin
+            extra.push_front(in_word);
+            return;
+          end
+          in_word.id = free[rng.below(free.size())];
+        end else if (open[in_word.id] != null) begin
+          // the ID is in use again, so the word can no longer be told apart
+          return;
+        end
+      end
+      in_driven = 1;
+    end
+  endfunction
+
+  function void drive();
+    if (!in_driven) choose_word();
+    vif.in_valid = in_driven;
+    vif.in_id    = in_driven ? 4'(in_word.id) : '0;
+    vif.in_data  = in_driven ? in_word.data : '0;
+    vif.in_last  = in_driven && in_word.last;
+    vif.in_error = in_driven && in_word.error;
+
+    // no request is taken while a word for a closed ID is on the stream
+    vif.req_ready = !(in_driven && in_owner == null) && extra.size() == 0 && !rng.chance(req_stall);
+    vif.out_ready = !rng.chance(out_stall);
+  endfunction
+
+  task run();
+    drive_idle();
+    forever begin
+      @(negedge vif.clk);
+      watch_buses();
+      if (!vif.rst_n) begin
+        clear();
+        drive_idle();
+      end else if (!vif.rst_q) begin
+        drive_idle();
+      end else begin
+        sample();
+        drive();
+      end
+    end
+  endtask
+
+endclass
