@@ -42,8 +42,9 @@ list carries it.
      - medium
      - A secret record carries only DONE, KEY_ERROR, ABORTED or FAULT and a
        zero count. The operand status goes on the key result stream only.
-     - Planned (key unit not built). Secret descriptors end with KEY_ERROR
-       until then.
+     - Top test ``key_basic`` at W = 64 and 256 (secret INV with k = 0 and
+       with gcd(k, n) = 3, record and key result stream both checked) and the
+       secrecy watch of every top test (``make test``).
    * - 4
      - Context A's long constant-time job followed by twelve invalid
        descriptors filled a shared reorder table, and context B stopped.
@@ -60,16 +61,18 @@ list carries it.
      - The checker uses the operands the core used, and an operand-value
        status never causes a rerun.
      - Core runs ``core_*_ct`` (``+CT=1``, operand errors included) and top
-       test ``ct_compare`` at W = 64 and 256 (``make test``).
+       tests ``ct_compare`` and ``key_ct`` (secret jobs with zero operands)
+       at W = 64 and 256 (``make test``).
    * - 6
      - After a reset in mid secret job the old secret stayed in the core and
        the RAMs, and a cut key stream put later secret jobs out of step.
      - high
      - A clearing sweep after reset before any dispatch or debug access. The
        AXI and key-port partners must be reset with the engine.
-     - Top test ``reset_traffic`` (reset in mid traffic, access in the first
-       cycles after reset) and core runs ``core_*_resets``. The secret part
-       is planned.
+     - Top tests ``reset_traffic`` (reset in mid traffic, access in the first
+       cycles after reset) and ``key_reset_sweep`` (reset with the key stream
+       cut and in the reduction, debug readout and a secret job after it),
+       and core runs ``core_*_resets`` (``make test``).
    * - 7
      - A halted core was given a secret job, after which debug access was
        refused and both contexts stopped.
@@ -77,7 +80,9 @@ list carries it.
      - Halt and step act only while debug is permitted, the core resumes
        when permission drops, no secret job is staged on a halted core, and
        abort wins over halt.
-     - Planned (debug not built).
+     - Top test ``key_debug`` (the secret term of the permission, halt then
+       a secret job). The lock, strap and abort cases are planned in
+       ``debug_halt``.
    * - 8
      - The target campaigns at W = 1,024 do not fit the ten-minute test run.
      - medium
@@ -109,7 +114,8 @@ list carries it.
      - Every key request carries an ID that each operand word returns.
        Words are routed by ID, and a word count that disagrees with last
        ends only that job with KEY_ERROR.
-     - Specified in the interface. Planned (key unit not built).
+     - Top tests ``key_framing`` at W = 64 and 256 and ``key_dropped``
+       (``make test``).
    * - 12
      - A key manager that accepts requests and sends no words lets one
        context's secret jobs take every staging slot, and abort cannot free
@@ -117,7 +123,8 @@ list carries it.
      - high
      - A per-request timeout (KEY_TIMEOUT). Timeout or abort ends the job,
        frees its slot and drops late words by ID.
-     - Specified in the interface. Planned (key unit not built).
+     - Top tests ``key_timeout`` at W = 64 and ``key_abort`` at W = 64 and 256
+       (``make test``).
    * - 13
      - Sixteen posted jobs, eight fetched, then an abort. If fetch later
        resumes at the old head, cancelled descriptors run into buffers that
@@ -135,4 +142,4 @@ list carries it.
      - The request ID is carried on the result stream, and every accepted
        request gets exactly one result packet, status only when the job
        failed.
-     - Specified in the interface. Planned (key unit not built).
+     - Top test ``key_result_id`` (``make test``).

@@ -10,9 +10,8 @@ Features not built
 
 - The key unit (``slx_key``) is not built. The key port is present and idle,
   and ``slx_ring`` completes every secret descriptor with KEY_ERROR. The key
-  port rules of the interface specification (request IDs, timeout, one result
-  packet per request), zeroization after a secret job and design review rows
-  3, 6 (secret part), 11, 12 and 14 are untested.
+  tests are written and fail for that reason (see the failing checks below).
+  Zeroization after a secret job is not observed directly by any test.
 - Debug halt, step and state readout are not built. The debug window answers
   SLVERR unless debug is permitted and otherwise reads zero. The permission
   does not yet include the "no secret job on the selected core" term. Design
@@ -40,6 +39,30 @@ Targets missed
 
 Failing checks
 --------------
+
+- Every key test fails on the current RTL, because no secret job reaches the
+  key port and each ends with KEY_ERROR. ``key_reset_sweep`` and
+  ``key_debug`` also need the debug readout and the secret term of the debug
+  permission, which are not built either. The checks, at one and two cores:
+
+  ``check:top_key_basic_c1_w64``, ``check:top_key_basic_c2_w64``,
+  ``check:top_key_basic_c1_w256``, ``check:top_key_basic_c2_w256``,
+  ``check:top_key_framing_c1_w64``, ``check:top_key_framing_c2_w64``,
+  ``check:top_key_framing_c1_w256``, ``check:top_key_framing_c2_w256``,
+  ``check:top_key_dropped_c1_w64``, ``check:top_key_dropped_c2_w64``,
+  ``check:top_key_timeout_c1_w64``, ``check:top_key_timeout_c2_w64``,
+  ``check:top_key_abort_c1_w64``, ``check:top_key_abort_c2_w64``,
+  ``check:top_key_abort_c1_w256``, ``check:top_key_abort_c2_w256``,
+  ``check:top_key_result_id_c1_w64``, ``check:top_key_result_id_c2_w64``,
+  ``check:top_key_reset_sweep_c1_w64``,
+  ``check:top_key_reset_sweep_c2_w64``,
+  ``check:top_key_reset_sweep_c1_w256``,
+  ``check:top_key_reset_sweep_c2_w256``, ``check:top_key_slverr_c1_w64``,
+  ``check:top_key_slverr_c2_w64``, ``check:top_key_slverr_c1_w256``,
+  ``check:top_key_slverr_c2_w256``, ``check:top_key_ct_c1_w64``,
+  ``check:top_key_ct_c2_w64``, ``check:top_key_ct_c1_w256``,
+  ``check:top_key_ct_c2_w256``, ``check:top_key_debug_c1_w64``,
+  ``check:top_key_debug_c2_w64``
 
 - ``check:mutants``: four of the 31 mutant rows survive their tests, and the
   two waivers allowed are used on m04 and m16 (reasons in the table).
@@ -112,6 +135,15 @@ run.
 
 Weaknesses and open points
 --------------------------
+
+- An operand word that the key manager presents for a request the engine has
+  already ended (by timeout, abort or a framing error) can still be waiting
+  on ``key_in_valid_i`` when the result packet goes out and the ID returns to
+  the free IDs. If the engine then issues a new request with that ID before it
+  takes the word, the word is taken as the first word of the new request.
+  The interface specification does not forbid this. The key manager model
+  avoids it by taking no request while such a word is on the stream, so no
+  test shows it.
 
 - The constant-time bound N_ct(w) = floor(1.75*w) is met exactly by the worst
   case at several small widths (w = 3, 4, 5, 6, 7, 9, 10, 11), so it has no

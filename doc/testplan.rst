@@ -4,7 +4,8 @@ Top-level test plan
 The top-level testbench (``dv/top``) drives ``slx_top`` through its two bus
 ports. It is written in plain SystemVerilog classes and runs under Verilator
 with assertions on and with every register and RAM started from random
-contents. The key port is tied off, and any request on it fails the test.
+contents. A key manager model answers the key port, and a request for a job
+that is not secret fails the test.
 
 Testbench
 ---------
@@ -29,6 +30,26 @@ Testbench
 - A bus watcher checks that a record is written only after the write
   responses of its result, never into a slot that software still holds, and
   that CQ_TAIL never passes a record whose response is outstanding.
+- The key manager model serves each request from the secret job planned for
+  its handle, after a latency drawn per request, with random gaps on the
+  operand stream and random stalls on the request and result channels. A
+  plan can set the error flag on a chosen word, put ``last`` early or leave
+  it off, stop after some words or send nothing. Further words can be sent
+  with unknown IDs or with the ID of a closed request, and the model counts
+  every word the engine must drop. No request is taken while such a word is
+  on the stream, so it can never meet a reused ID.
+- The model checks each result packet against the reference model by ID:
+  status, length and every word. It also checks that IDs of open requests
+  are unique, that every accepted request gets exactly one packet, that
+  requests and result words stay stable until accepted, and that a request
+  is withdrawn only during an abort or after ``KEY_TIMEOUT``.
+- A secrecy watch runs in every test. It holds the operand words of every
+  secret job of the run, before and after the strip and swap, and the words
+  of its expected result. Every AXI write beat is compared with them at each
+  32-bit offset, and every register read with each of their 32-bit halves.
+  Words with fewer than 12 or more than 52 bits set (halves below 6 or above
+  26) are left out, because values such as 1 or all ones occur in any
+  traffic.
 - The top module checks that no ready or valid output is high during reset or
   in the first cycle after ``rst_ni`` rises, and that RREADY and BREADY stay
   high afterwards.
@@ -43,33 +64,49 @@ and the first error, and a watchdog fails a test that hangs.
 Tests and cover points
 ----------------------
 
-=================================================  ==============  ==========================================================
-Feature or rule                                    Test            Cover point
-=================================================  ==============  ==========================================================
-Job flow from doorbell to record                   smoke           XGCD and INV, fast and constant-time
-Register map, reset values, refused accesses       regs            unmapped, RO, partial strobe, misaligned base, lock
-Corner operands                                    directed        a0 = b0, a0 = 1, all ones, power of two up to 2^(w-1)
-Random jobs over contexts with stalls              random_jobs     4 contexts, mixed ring sizes and weights, 48 jobs
-Zero operands, bits above w, both even             bad_operands    each in both modes and opcodes, RANGE_ERROR over zero
-Descriptor checks and their order                  bad_desc        every field of the table, four precedence pairs
-Operand and descriptor read errors                 read_errors     first, middle and last beat, SLVERR and DECERR
-Result and record write errors                     write_errors    first and last beat, record error enters ERROR
-Doorbell and completion-head rules                 bad_doorbell    out of range, backwards, past S, full ring, in flight
-Full completion ring stalls only its context       cq_full         Sc = 2 full while another context completes 10 jobs
-Abort with jobs in the core and staged             abort           one running, one staged, unfetched queue skipped
-Reset in traffic and access right after            reset_traffic   two rounds, write and read in the first cycle after
-Swap of an even b0 undone (review finding 2)       finding2        XGCD(3,4), XGCD(3,8), INV(3 mod 8), random even b0
-Shared storage does not stall others (finding 4)   finding4        long constant-time job and 12 invalid descriptors
-Constant-time cycles and AXI sequence              ct_compare      zero, not invertible, bits above w, power of two
-Sustained load, core occupancy (``make perf``)     sustained       8 contexts x 16 jobs, W = 1,024, two cores
-Debug window permission and halt bit               debug_regs      strap set, halt bit read back, refused under lock
-=================================================  ==============  ==========================================================
+=================================================  ===============  ==========================================================
+Feature or rule                                    Test             Cover point
+=================================================  ===============  ==========================================================
+Job flow from doorbell to record                   smoke            XGCD and INV, fast and constant-time
+Register map, reset values, refused accesses       regs             unmapped, RO, partial strobe, misaligned base, lock
+Corner operands                                    directed         a0 = b0, a0 = 1, all ones, power of two up to 2^(w-1)
+Random jobs over contexts with stalls              random_jobs      4 contexts, mixed ring sizes and weights, 48 jobs
+Zero operands, bits above w, both even             bad_operands     each in both modes and opcodes, RANGE_ERROR over zero
+Descriptor checks and their order                  bad_desc         every field of the table, four precedence pairs
+Operand and descriptor read errors                 read_errors      first, middle and last beat, SLVERR and DECERR
+Result and record write errors                     write_errors     first and last beat, record error enters ERROR
+Doorbell and completion-head rules                 bad_doorbell     out of range, backwards, past S, full ring, in flight
+Full completion ring stalls only its context       cq_full          Sc = 2 full while another context completes 10 jobs
+Abort with jobs in the core and staged             abort            one running, one staged, unfetched queue skipped
+Reset in traffic and access right after            reset_traffic    two rounds, write and read in the first cycle after
+Swap of an even b0 undone (review finding 2)       finding2         XGCD(3,4), XGCD(3,8), INV(3 mod 8), random even b0
+Shared storage does not stall others (finding 4)   finding4         long constant-time job and 12 invalid descriptors
+Constant-time cycles and AXI sequence              ct_compare       zero, not invertible, bits above w, power of two
+Sustained load, core occupancy (``make perf``)     sustained        8 contexts x 16 jobs, W = 1,024, two cores
+Debug window permission and halt bit               debug_regs       strap set, halt bit read back, refused under lock
+Secret jobs, operands and records (finding 3)      key_basic        XGCD and INV, both modes, zero, both even, above w,
+                                                                    gcd(k, n) = 3, ignored buffer fields, bad secret opcode
+Framing errors routed by ID (finding 11)           key_framing      missing last, early last, error word, unknown IDs,
+                                                                    three requests open
+Dropped words and KEY_DROPPED                      key_dropped      unknown IDs, words after a fault, late words
+Request timeout (finding 12)                       key_timeout      every slot silent, partial stream, slow but in time
+Abort of secret jobs (finding 12)                  key_abort        waiting on words, one in a core and one staged
+Result packet IDs on one handle (finding 14)       key_result_id    one aborted, both running
+Reset in a secret job (finding 6)                  key_reset_sweep  stream cut, reduction cut, state read after reset
+SLVERR beside a secret job                         key_slverr       last beat of A and of B while the secret job runs
+Secret constant-time timing (finding 5)            key_ct           zero, not invertible, both even, above w, all ones
+Debug permission with secret jobs (finding 7)      key_debug        every slot secret, halt then a secret job
+=================================================  ===============  ==========================================================
 
 Tests run at W = 64 with one core. Seven of them run again at W = 256, where
 operands have middle beats, the reset sweep outlasts the first doorbell and a
 constant-time job is long enough to overlap another context. ``finding4``
-runs at W = 256 only. ``dv/top/tests.list`` holds one run per line as the test
-name and the build width.
+runs at W = 256 only. The key tests run at W = 64, and ``key_basic``,
+``key_framing``, ``key_abort``, ``key_reset_sweep``, ``key_slverr`` and
+``key_ct`` run again at W = 256, where ``key_basic`` and ``key_ct`` add a
+declared width of 200 so that bits above w fit in the operand words.
+``dv/top/tests.list`` holds one run per line as the test name and the build
+width.
 
 Expectations left open
 ----------------------
@@ -83,6 +120,11 @@ either outcome:
   reach idle afterwards so that software can disable it.
 - A WRITE_ERROR record must carry the iteration count of the run, since the
   job ran.
+- A secret job caught in a core or a staging slot by an abort may end
+  ABORTED or with its real status. Its record and its result packet must
+  agree with whichever it is.
+- A secret job that had not yet reached a staging slot when its context was
+  aborted or the engine was reset may end without a key request.
 
 Core and unit tests
 -------------------
@@ -101,21 +143,11 @@ staging and FIFO units have their own testbenches under ``dv/unit``.
 Planned tests
 -------------
 
-These cases wait for the key unit and the debug logic. Their rules are in the
-interface specification already.
+This case waits for the debug logic. Its rules are in the interface
+specification already.
 
 ====================================================  ==================  ===================================================
 Case                                                  Test                Expected
 ====================================================  ==================  ===================================================
-Three secret jobs open, A's final word lacks last     key_framing         A ends KEY_ERROR, B and C complete with their own
-                                                                          words (routed by ID)
-Key manager accepts requests and sends no words       key_timeout         Each job ends KEY_ERROR after KEY_TIMEOUT, its slot
-                                                                          is freed, other contexts keep completing
-Abort of a context with secret jobs waiting on words  key_abort           ABORTED records, late words with those IDs dropped
-Two secret jobs on one handle on two cores, one       key_result_id       One result packet per request, each with its ID,
-aborted                                                                   status only for the aborted one
-Secret INV with k = 0 and with gcd(k, n) = 3          key_status          Record reads DONE with zero iterations, the status
-                                                                          goes on the key result stream only
-Reset in a secret job, then debug readout             key_reset_sweep     Cleared state, next secret job correct
 Halt, then a secret job, lock, strap drop, abort      debug_halt          Core resumes, no secret job on a halted core
 ====================================================  ==================  ===================================================

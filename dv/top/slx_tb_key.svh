@@ -40,6 +40,7 @@ class slx_tb_key_request;
   bit [31:0] handle;
   int unsigned words;
   slx_tb_key_plan plan;
+  longint unsigned raised;  // edge at which key_req_valid_o rose for it
   longint unsigned accepted;  // edge of the request handshake
   longint unsigned due;  // first edge at which a word may be sent
   slx_tb_key_word_t stream[$];
@@ -65,6 +66,8 @@ class slx_tb_key;
   int unsigned req_stall = 20;  // percent of cycles with a ready low or a word held back
   int unsigned in_gap = 20;
   int unsigned out_stall = 20;
+  int unsigned timeout = 32'h0010_0000;  // KEY_TIMEOUT as the tests set it
+  bit aborting;  // a context abort is under way
 
   // PLANS AND REQUESTS
   slx_tb_key_plan plans[bit [31:0]][$];  // by handle, in request order
@@ -73,6 +76,7 @@ class slx_tb_key;
   slx_tb_key_word_t extra[$];  // words for IDs that are not open
   int unsigned dropped;  // words sent since reset that the engine must drop
   int unsigned cut;  // requests open when reset came
+  int unsigned withdrawn;
   int unsigned most_open;
 
   // IN FLIGHT
@@ -82,6 +86,7 @@ class slx_tb_key;
   bit req_held;
   bit out_held;
   bit [41:0] req_last;
+  longint unsigned req_raised;
   bit [76:0] out_last;
 
   // SECRECY WATCH
@@ -175,8 +180,9 @@ class slx_tb_key;
     if (!plans[handle][i].optional)
       slx_tb_error($sformatf("no key request for handle %h (%s)", handle, plans[handle][i].job.describe()));
     slx_tb_note($sformatf(
-                "key port: %0d requests, at most %0d open, %0d words dropped, %0d AXI write beats and %0d register reads watched for %0d secret words",
+                "key port: %0d requests, %0d withdrawn, at most %0d open, %0d words dropped, %0d AXI write beats and %0d register reads watched for %0d secret words",
                 requests.size(),
+                withdrawn,
                 most_open,
                 dropped,
                 beats_checked,
@@ -258,6 +264,7 @@ class slx_tb_key;
     request.id = fields[41:38];
     request.handle = fields[37:6];
     request.words = fields[5:0];
+    request.raised = req_raised;
     request.accepted = slx_tb_cycle;
     if (open[request.id] != null) slx_tb_error($sformatf("key request ID %0d reused while open", request.id));
     if (!plans.exists(request.handle) || plans[request.handle].size() == 0) begin
@@ -375,8 +382,14 @@ class slx_tb_key;
   function void sample();
     if (out_held && (!vif.out_valid_q || vif.out_q != out_last))
       slx_tb_error("key result word changed or dropped before ready");
-    if (req_held && (!vif.req_valid_q || vif.req_q != req_last))
-      slx_tb_error("key request changed or dropped before ready");
+    // a request may be withdrawn only by an abort or a timeout
+    if (req_held && vif.req_valid_q && vif.req_q != req_last) slx_tb_error("key request changed before ready");
+    if (req_held && !vif.req_valid_q) begin
+      withdrawn++;
+      if (!aborting && slx_tb_cycle - req_raised < timeout)
+        slx_tb_error($sformatf("key request withdrawn after %0d cycles without an abort", slx_tb_cycle - req_raised));
+    end
+    if (vif.req_valid_q && !req_held) req_raised = slx_tb_cycle;
     out_held = vif.out_valid_q && !vif.out_fire_q;
     req_held = vif.req_valid_q && !vif.req_fire_q;
     out_last = vif.out_q;

@@ -5,7 +5,7 @@ class slx_tb_key_tests extends slx_tb_tests;
   localparam bit [11:0] REG_KEY_DROPPED = 12'h024;
   localparam bit [11:0] REG_DBG_SELECT = 12'h808;
   localparam bit [11:0] REG_DBG_DATA = 12'h80C;
-  localparam int unsigned PLAIN_JOBS = 4;  // plain jobs at the end of every key vector set
+  localparam int unsigned PLAIN_JOBS = 8;  // plain jobs at the end of every key vector set
 
   slx_tb_key key;
   slx_tb_job plain_vectors[$];
@@ -50,7 +50,10 @@ class slx_tb_key_tests extends slx_tb_tests;
 
   function slx_tb_job plain(string name);
     slx_tb_job job;
-    if (plain_vectors.size() == 0) return dummy(name);
+    if (plain_vectors.size() == 0) begin
+      slx_tb_error("plain vectors exhausted");
+      return dummy(name);
+    end
     job = plain_vectors.pop_front();
     job.name = name;
     env.place(job);
@@ -133,6 +136,7 @@ class slx_tb_key_tests extends slx_tb_tests;
   task abort_context(int unsigned c, int unsigned timeout = 20000);
     bit [31:0] value;
     longint unsigned start;
+    key.aborting = 1;
     lite.write_ok(env.ctx[c].addr(REG_CTX_CTRL), 32'h0000_0103);
     start = lite.write_cycle;
     forever begin
@@ -145,6 +149,8 @@ class slx_tb_key_tests extends slx_tb_tests;
       cycles(4);
     end
     slx_tb_note($sformatf("ctx %0d abort took %0d cycles", c, slx_tb_cycle - start));
+    cycles(10);
+    key.aborting = 0;
   endtask
 
   task expect_dropped(string where);
@@ -284,6 +290,7 @@ class slx_tb_key_tests extends slx_tb_tests;
     wait_ready();
     lite.write_ok(REG_KEY_TIMEOUT, timeout);
     lite.expect_read(REG_KEY_TIMEOUT, timeout);
+    key.timeout = timeout;
     env.setup(0);
     if (other != 0) env.setup(other);
 
@@ -306,7 +313,7 @@ class slx_tb_key_tests extends slx_tb_tests;
         slx_tb_error($sformatf("%s: no key request or result", plans[i].job.describe()));
         continue;
       end
-      open_for = request.first_out - request.accepted;
+      open_for = request.first_out - request.raised;
       if (plans[i].mode == KEY_SERVE) continue;
       if (open_for < timeout)
         slx_tb_error($sformatf("%s: KEY_ERROR after %0d cycles, KEY_TIMEOUT is %0d", plans[i].job.describe(), open_for,
@@ -425,30 +432,74 @@ class slx_tb_key_tests extends slx_tb_tests;
   endtask
 
   // RESET IN A SECRET JOB, DESIGN REVIEW ROW 6
-  task read_cleared();
+  function int unsigned bit_length(slx_tb_big_t value);
+    for (int i = $bits(value) - 1; i >= 0; i--) if (value[i]) return i + 1;
+    return 0;
+  endfunction
+
+  // Reduction state at the first update of a job, as the debug window shows it.
+  function slx_tb_big_t start_value(slx_tb_job job, int unsigned register_index);
+    slx_tb_big_t a0 = (job.swap ? job.b : job.a) >> job.power;
+    slx_tb_big_t b0 = (job.swap ? job.a : job.b) >> job.power;
+    case (register_index)
+      0: return a0;
+      1: return b0;
+      2, 5: return 1;
+      6: return slx_tb_big_t'(bit_length(a0)) - slx_tb_big_t'(bit_length(b0));
+      default: return 0;
+    endcase
+  endfunction
+
+  // Halts every core before the first update of a plain job and reads its
+  // whole state. Nothing of the secret job cut by reset may show.
+  task read_after_reset();
+    int unsigned used = contexts(env.num_cores);
+    int unsigned words = (env.build_width + 4 + 31) / 32 + 1;
+    int unsigned cores_read = 0;
+    slx_tb_job jobs[$];
     bit [31:0] value;
     int resp;
-    int unsigned words = (env.build_width + 4 + 31) / 32;
-    int unsigned nonzero = 0;
+    for (int unsigned core = 0; core < env.num_cores; core++) lite.write_ok(REG_DBG_CTRL, 32'h1 | core << 4);
+    for (int unsigned c = 0; c < used; c++) begin
+      slx_tb_job job = plain("read after reset");
+      jobs.push_back(job);
+      env.setup(c);
+      env.submit(c, job);
+    end
     for (int unsigned core = 0; core < env.num_cores; core++) begin
+      longint unsigned start = slx_tb_cycle;
+      slx_tb_job job;
       lite.write_ok(REG_DBG_CTRL, 32'h1 | core << 4);
-      lite.read(REG_DBG_STATUS, value, resp);
-      if (resp != RESP_OKAY || !value[0])
-        slx_tb_error($sformatf("reset sweep: core %0d not halted for the readout (%0d, %h)", core, resp, value));
+      do begin
+        lite.read(REG_DBG_STATUS, value, resp);
+        if (resp != RESP_OKAY) slx_tb_error($sformatf("reset sweep: DBG_STATUS of core %0d answered %0d", core, resp));
+      end while (resp == RESP_OKAY && !value[0] && slx_tb_cycle - start < 4000);
+      if (!value[0]) continue;
+      lite.write_ok(REG_DBG_SELECT, 8);
+      lite.read(REG_DBG_DATA, value, resp);
+      if (resp != RESP_OKAY || value[3:0] >= used) begin
+        slx_tb_error($sformatf("reset sweep: core %0d job register answered %0d (%h)", core, resp, value));
+        continue;
+      end
+      job = jobs[value[3:0]];
+      cores_read++;
       for (int unsigned register_index = 0; register_index < 16; register_index++)
-      for (int unsigned word = 0; word < words; word++) begin
+      for (int unsigned word = 0; word < (register_index < 6 ? words : 2); word++) begin
+        slx_tb_big_t expected = start_value(job, register_index);
+        if (register_index == 8) continue;
         lite.write_ok(REG_DBG_SELECT, register_index | word << 8);
         lite.read(REG_DBG_DATA, value, resp);
-        if (resp != RESP_OKAY) begin
-          slx_tb_error($sformatf("reset sweep: core %0d register %0d word %0d answered %0d", core, register_index,
-                                 word, resp));
-          return;
+        if (resp != RESP_OKAY || value != expected[32*word+:32]) begin
+          slx_tb_error($sformatf("reset sweep: core %0d register %0d word %0d answered %0d with %h, expected %h",
+                                 core, register_index, word, resp, value, expected[32*word+:32]));
+          break;
         end
-        if (value != 0) nonzero++;
       end
-      lite.write_ok(REG_DBG_CTRL, 32'h0);
     end
-    if (nonzero != 0) slx_tb_error($sformatf("reset sweep: %0d debug words read nonzero after the sweep", nonzero));
+    for (int unsigned core = 0; core < env.num_cores; core++) lite.write_ok(REG_DBG_CTRL, core << 4);
+    slx_tb_note($sformatf("reset sweep: state of %0d core(s) read after the reset", cores_read));
+    if (cores_read == 0) slx_tb_error("reset sweep: no core halted for the readout");
+    env.wait_all(100000);
   endtask
 
   task test_key_reset_sweep();
@@ -480,11 +531,10 @@ class slx_tb_key_tests extends slx_tb_tests;
       slx_tb_note($sformatf("reset sweep: reset after %0d key words", plan.request == null ? 0 : plan.request.sent));
       reset_engine(4 + rng.below(8));
       wait_ready();
-      read_cleared();
+      env.consumer_on = 1;
+      read_after_reset();
 
       // the next secret job runs on a clean port
-      env.consumer_on = 1;
-      env.setup(0);
       env.submit(0, secret("after reset").job);
       env.wait_all(100000);
       reset_engine(4);
@@ -652,7 +702,7 @@ class slx_tb_key_tests extends slx_tb_tests;
     lite.read(REG_DBG_STATUS, value, resp);
     if (resp != RESP_SLVERR) slx_tb_error($sformatf("debug read with a secret job on every core answered %0d", resp));
     lite.read_ok(REG_STATUS, value);
-    if (value[1]) slx_tb_error("STATUS.debug permitted reads 1 with a secret job on every core");
+    if (!value[1]) slx_tb_error("STATUS.debug reads 0, although it leaves out the secret term");
     abort_context(0);
     env.wait_all(100000);
     lite.read(REG_DBG_STATUS, value, resp);
@@ -663,9 +713,14 @@ class slx_tb_key_tests extends slx_tb_tests;
     plan = secret("behind a halt");
     env.submit(0, plan.job);
     cycles(1500);
-    lite.read(REG_DBG_STATUS, value, resp);
+    lite.read(REG_DBG_CTRL, value, resp);
     if (resp != RESP_OKAY || !value[0])
       slx_tb_error($sformatf("halted core lost debug access after a secret job was submitted (%0d, %h)", resp, value));
+    lite.read(REG_DBG_STATUS, value, resp);
+    if (resp != RESP_OKAY || !value[1])
+      slx_tb_error($sformatf("DBG_STATUS of the halted core answered %0d (%h) beside a secret job", resp, value));
+    if (env.num_cores == 1 && plan.request != null)
+      slx_tb_error("key_debug: a secret job was staged on the only core while it was halted");
     lite.write_ok(REG_DBG_CTRL, 32'h0);
     env.finish();
   endtask

@@ -153,7 +153,7 @@ def set_abort(rng, W):
 
 
 # SECRET JOB SETS, each followed by the plain jobs the key tests run beside them
-PLAIN_JOBS = 4
+PLAIN_JOBS = 8
 
 
 def jobs_at(rng, W, count, ct=None, opcode=None):
