@@ -95,8 +95,7 @@ class slx_tb_key;
   int unsigned beats_checked;
   int unsigned reads_checked;
 
-  function new(virtual slx_tb_key_if vif, virtual slx_tb_axi_if axi, virtual slx_tb_axil_if axil,
-               int unsigned seed);
+  function new(virtual slx_tb_key_if vif, virtual slx_tb_axi_if axi, virtual slx_tb_axil_if axil, int unsigned seed);
     this.vif = vif;
     this.axi = axi;
     this.axil = axil;
@@ -238,11 +237,11 @@ class slx_tb_key;
     plans.delete();
     requests.delete();
     extra.delete();
-    dropped = 0;
+    dropped   = 0;
     in_driven = 0;
-    in_owner = null;
-    req_held = 0;
-    out_held = 0;
+    in_owner  = null;
+    req_held  = 0;
+    out_held  = 0;
   endfunction
 
   function void drive_idle();
@@ -275,8 +274,7 @@ class slx_tb_key;
       plan = plans[request.handle].pop_front();
       if (plans[request.handle].size() == 0) plans.delete(request.handle);
       if (request.words != words_per_operand(plan.job))
-        slx_tb_error($sformatf(
-                     "%s: key request asks for %0d words per operand", plan.job.describe(), request.words));
+        slx_tb_error($sformatf("%s: key request asks for %0d words per operand", plan.job.describe(), request.words));
       total = 2 * words_per_operand(plan.job);
       for (int unsigned i = 0; i < total / 2; i++) data.push_back(plan.job.a[64*i+:64]);
       for (int unsigned i = 0; i < total / 2; i++) data.push_back(plan.job.b[64*i+:64]);
@@ -286,8 +284,7 @@ class slx_tb_key;
 
     // operand stream of the plan
     case (plan.mode)
-      KEY_SERVE:
-      foreach (data[i]) request.stream.push_back('{request.id, data[i], i == total - 1, 1'b0, 1'b0});
+      KEY_SERVE: foreach (data[i]) request.stream.push_back('{request.id, data[i], i == total - 1, 1'b0, 1'b0});
       KEY_ERROR_STOP, KEY_ERROR_ON, KEY_EARLY_STOP, KEY_EARLY_ON: begin
         bit error = plan.mode inside {KEY_ERROR_STOP, KEY_ERROR_ON};
         bit goes_on = plan.mode inside {KEY_ERROR_ON, KEY_EARLY_ON};
@@ -305,8 +302,8 @@ class slx_tb_key;
       for (int unsigned i = 0; i < plan.at; i++) request.stream.push_back('{request.id, data[i], 1'b0, 1'b0, 1'b0});
       default: ;
     endcase
-    request.due = slx_tb_cycle + (plan.latency >= 0 ? plan.latency : latency_min + rng.below(
-        latency_max - latency_min + 1));
+    request.due = slx_tb_cycle +
+        (plan.latency >= 0 ? plan.latency : latency_min + rng.below(latency_max - latency_min + 1));
     open[request.id] = request;
     requests.push_back(request);
     if (open_count() > most_open) most_open = open_count();
@@ -326,8 +323,8 @@ class slx_tb_key;
       return;
     end
     if (request.packet.size() != packet_words(job, expected)) begin
-      slx_tb_error($sformatf(
-                   "%s has %0d words, expected %0d", where, request.packet.size(), packet_words(job, expected)));
+      slx_tb_error($sformatf("%s has %0d words, expected %0d", where, request.packet.size(), packet_words(job, expected)
+                   ));
       return;
     end
     foreach (request.packet[i]) begin
@@ -341,7 +338,7 @@ class slx_tb_key;
 
   function void close(slx_tb_key_request request);
     request.last_out = slx_tb_cycle;
-    request.closed = 1;
+    request.closed   = 1;
     open[request.id] = null;
     check_packet(request);
 
@@ -379,7 +376,7 @@ class slx_tb_key;
   endfunction
 
   // EDGE PROCESSING
-  function void sample();
+  function void sample ();
     if (out_held && (!vif.out_valid_q || vif.out_q != out_last))
       slx_tb_error("key result word changed or dropped before ready");
     // a request may be withdrawn only by an abort or a timeout
@@ -412,7 +409,8 @@ class slx_tb_key;
 
   function void choose_word();
     int choices[$];
-    foreach (open[i]) if (open[i] != null && open[i].stream.size() != 0 && open[i].due <= slx_tb_cycle) choices.push_back(i);
+    foreach (open[i])
+    if (open[i] != null && open[i].stream.size() != 0 && open[i].due <= slx_tb_cycle) choices.push_back(i);
     if (extra.size() != 0) choices.push_back(-1);
     if (choices.size() == 0 || rng.chance(in_gap)) return;
     begin
@@ -464,7 +462,7 @@ class slx_tb_key;
       end else if (!vif.rst_q) begin
         drive_idle();
       end else begin
-        sample();
+        sample ();
         drive();
       end
     end

@@ -17,7 +17,8 @@ class slx_tb_key_tests extends slx_tb_tests;
   endfunction
 
   task run(string name);
-    while (plain_vectors.size() < PLAIN_JOBS && env.vectors.size() != 0) plain_vectors.push_front(env.vectors.pop_back());
+    while (plain_vectors.size() < PLAIN_JOBS && env.vectors.size() != 0)
+      plain_vectors.push_front(env.vectors.pop_back());
     case (name)
       "key_basic": test_key_basic();
       "key_framing": test_key_framing();
@@ -63,7 +64,7 @@ class slx_tb_key_tests extends slx_tb_tests;
   // A secret job whose buffer fields point at decoys that must never be touched.
   function slx_tb_key_plan secret(string name, slx_tb_key_mode_e mode = KEY_SERVE, int unsigned at = 0,
                                   int unsigned late = 0, bit [31:0] handle = 0);
-    slx_tb_job job = next_vector(name);
+    slx_tb_job   job = next_vector(name);
     int unsigned size = job.operand_bytes();
     job.a_addr = env.alloc(size);
     job.b_addr = env.alloc(size);
@@ -72,8 +73,8 @@ class slx_tb_key_tests extends slx_tb_tests;
       mem.poke_value(job.b_addr + i, rng.next32(), 4);
     end
     job.fill_bytes = job.result_bytes() + 32;
-    job.res_addr = env.alloc(job.fill_bytes);
-    job.fill_addr = job.res_addr;
+    job.res_addr   = env.alloc(job.fill_bytes);
+    job.fill_addr  = job.res_addr;
     mem.fill(job.res_addr, job.fill_bytes, 8'hC3);
     job.make_descriptor({rng.next32(), rng.next32()});
     job.control[5] = 1'b1;
@@ -114,8 +115,8 @@ class slx_tb_key_tests extends slx_tb_tests;
     wait_request(plan, timeout);
     while (plan.request != null && plan.request.sent < count) begin
       if (slx_tb_cycle - start > timeout) begin
-        slx_tb_error($sformatf("%s: %0d key words taken after %0d cycles", plan.job.describe(), plan.request.sent,
-                               timeout));
+        slx_tb_error($sformatf(
+                     "%s: %0d key words taken after %0d cycles", plan.job.describe(), plan.request.sent, timeout));
         return;
       end
       cycles(1);
@@ -165,7 +166,7 @@ class slx_tb_key_tests extends slx_tb_tests;
   // SECRET JOBS, ALL KINDS OF OPERANDS
   task test_key_basic();
     int unsigned used = contexts(2);
-    slx_tb_job job;
+    slx_tb_job   job;
     wait_ready();
     for (int unsigned c = 0; c < used; c++) env.setup(c);
     for (int unsigned i = 0; env.vectors.size() != 0; i++) begin
@@ -205,7 +206,7 @@ class slx_tb_key_tests extends slx_tb_tests;
       for (int unsigned k = 0; k < 3; k++) begin
         slx_tb_key_mode_e mode = KEY_SERVE;
         int unsigned at = 0;
-        plan = secret($sformatf("framing %0d%s", round, k == 0 ? "A" : k == 1 ? "B" : "C"));
+        plan  = secret($sformatf("framing %0d%s", round, k == 0 ? "A" : k == 1 ? "B" : "C"));
         total = total_words(plan);
         case ({
           round[1:0], k[1:0]
@@ -224,10 +225,10 @@ class slx_tb_key_tests extends slx_tb_tests;
             mode = KEY_ERROR_STOP;
             at   = total - 1;
           end
-          default: ;
+          default:  ;
         endcase
         plan.mode = mode;
-        plan.at = at;
+        plan.at   = at;
         if (mode != KEY_SERVE) begin
           plan.status = ST_KEY_ERROR;
           plan.job.exp_status = ST_KEY_ERROR;
@@ -238,11 +239,16 @@ class slx_tb_key_tests extends slx_tb_tests;
       env.submit(round % used, plain("plain"));
       key.inject_unknown(2);
       env.wait_all(200000);
-      slx_tb_note($sformatf("framing round %0d: A %s, B %s, C %s, ids %0d %0d %0d", round, round_plans[0].mode.name(),
-                            round_plans[1].mode.name(), round_plans[2].mode.name(),
-                            round_plans[0].request == null ? -1 : int'(round_plans[0].request.id),
-                            round_plans[1].request == null ? -1 : int'(round_plans[1].request.id),
-                            round_plans[2].request == null ? -1 : int'(round_plans[2].request.id)));
+      slx_tb_note($sformatf(
+                  "framing round %0d: A %s, B %s, C %s, ids %0d %0d %0d",
+                  round,
+                  round_plans[0].mode.name(),
+                  round_plans[1].mode.name(),
+                  round_plans[2].mode.name(),
+                  round_plans[0].request == null ? -1 : int'(round_plans[0].request.id),
+                  round_plans[1].request == null ? -1 : int'(round_plans[1].request.id),
+                  round_plans[2].request == null ? -1 : int'(round_plans[2].request.id)
+                  ));
     end
     env.finish();
     if (key.most_open < 2) slx_tb_error($sformatf("framing: at most %0d key requests open at once", key.most_open));
@@ -302,13 +308,12 @@ class slx_tb_key_tests extends slx_tb_tests;
     plans.push_back(slow);
     foreach (plans[i]) env.submit(0, plans[i].job, 0);
     env.ctx[0].ring();
-    if (other != 0)
-      while (plain_vectors.size() != 0) env.submit(other, plain("other"));
+    if (other != 0) while (plain_vectors.size() != 0) env.submit(other, plain("other"));
     env.wait_all(40 * timeout);
 
     foreach (plans[i]) begin
       slx_tb_key_request request = plans[i].request;
-      longint unsigned open_for;
+      longint unsigned   open_for;
       if (request == null || !request.closed) begin
         slx_tb_error($sformatf("%s: no key request or result", plans[i].job.describe()));
         continue;
@@ -316,8 +321,8 @@ class slx_tb_key_tests extends slx_tb_tests;
       open_for = request.first_out - request.raised;
       if (plans[i].mode == KEY_SERVE) continue;
       if (open_for < timeout)
-        slx_tb_error($sformatf("%s: KEY_ERROR after %0d cycles, KEY_TIMEOUT is %0d", plans[i].job.describe(), open_for,
-                               timeout));
+        slx_tb_error($sformatf(
+                     "%s: KEY_ERROR after %0d cycles, KEY_TIMEOUT is %0d", plans[i].job.describe(), open_for, timeout));
       if (open_for > latest) latest = open_for;
     end
     slx_tb_note($sformatf("key_timeout: latest result %0d cycles after its request, KEY_TIMEOUT %0d", latest, timeout));
@@ -385,7 +390,7 @@ class slx_tb_key_tests extends slx_tb_tests;
     abort_context(0);
     env.wait_all(100000);
     foreach (running[i])
-    slx_tb_note($sformatf("key_abort: %s status %h", running[i].job.describe(), running[i].job.seen_status));
+      slx_tb_note($sformatf("key_abort: %s status %h", running[i].job.describe(), running[i].job.seen_status));
 
     // the next secret job is correct
     key.set_stalls(10);
@@ -423,7 +428,7 @@ class slx_tb_key_tests extends slx_tb_tests;
     env.wait_all(100000);
 
     // one handle, two jobs running at once
-    first = secret("shared handle, both run");
+    first  = secret("shared handle, both run");
     second = secret("shared handle, both run", KEY_SERVE, 0, 0, first.job.key_handle);
     env.submit(0, first.job);
     env.submit(1, second.job);
@@ -490,8 +495,15 @@ class slx_tb_key_tests extends slx_tb_tests;
         lite.write_ok(REG_DBG_SELECT, register_index | word << 8);
         lite.read(REG_DBG_DATA, value, resp);
         if (resp != RESP_OKAY || value != expected[32*word+:32]) begin
-          slx_tb_error($sformatf("reset sweep: core %0d register %0d word %0d answered %0d with %h, expected %h",
-                                 core, register_index, word, resp, value, expected[32*word+:32]));
+          slx_tb_error($sformatf(
+                       "reset sweep: core %0d register %0d word %0d answered %0d with %h, expected %h",
+                       core,
+                       register_index,
+                       word,
+                       resp,
+                       value,
+                       expected[32*word+:32]
+                       ));
           break;
         end
       end
@@ -572,9 +584,14 @@ class slx_tb_key_tests extends slx_tb_tests;
       job.no_access = 0;
       env.submit(0, job);
       env.wait_all(100000);
-      foreach (mem.log[i]) if (mem.log[i].kind == ACC_R && mem.log[i].addr == beat && mem.log[i].resp == RESP_SLVERR) error_cycle = mem.log[i].cycle;
-      slx_tb_note($sformatf("key_slverr: error beat at %0d, secret result at %0d", error_cycle,
-                            plan.request == null ? 0 : plan.request.first_out));
+      foreach (mem.log[i])
+      if (mem.log[i].kind == ACC_R && mem.log[i].addr == beat && mem.log[i].resp == RESP_SLVERR)
+        error_cycle = mem.log[i].cycle;
+      slx_tb_note($sformatf(
+                  "key_slverr: error beat at %0d, secret result at %0d",
+                  error_cycle,
+                  plan.request == null ? 0 : plan.request.first_out
+                  ));
       if (error_cycle == 0 || plan.request == null || error_cycle > plan.request.first_out)
         slx_tb_error("key_slverr: the error beat did not arrive while the secret job ran");
     end
@@ -592,7 +609,7 @@ class slx_tb_key_tests extends slx_tb_tests;
     mem.set_latency(40, 40);
     mem.set_stalls(0);
     key.set_stalls(0);
-    lite.max_delay = 0;
+    lite.max_delay  = 0;
     env.consumer_on = 0;
     while (env.vectors.size() != 0) begin
       slx_tb_key_plan plan;
@@ -654,8 +671,14 @@ class slx_tb_key_tests extends slx_tb_tests;
         same = 0;
       foreach (events[i]) if (i < first_key.size() && events[i] != first_key[i]) timing_same = 0;
       if (events.size() != first_key.size() || !timing_same)
-        slx_tb_error($sformatf("%s: key port or record timing differs from A %0h B %0h (record +%0d, was +%0d)",
-                               plan.job.describe(), first.a, first.b, events[0], first_key[0]));
+        slx_tb_error($sformatf(
+                     "%s: key port or record timing differs from A %0h B %0h (record +%0d, was +%0d)",
+                     plan.job.describe(),
+                     first.a,
+                     first.b,
+                     events[0],
+                     first_key[0]
+                     ));
       else if (!same)
         slx_tb_error($sformatf("%s: AXI sequence differs from A %0h B %0h", plan.job.describe(), first.a, first.b));
     end
@@ -679,7 +702,8 @@ class slx_tb_key_tests extends slx_tb_tests;
     wait_ready();
     env.setup(0);
     lite.read(REG_DBG_STATUS, value, resp);
-    if (resp != RESP_OKAY || !value[1]) slx_tb_error($sformatf("debug not permitted before any secret job (%0d)", resp));
+    if (resp != RESP_OKAY || !value[1])
+      slx_tb_error($sformatf("debug not permitted before any secret job (%0d)", resp));
 
     // every staging slot holds a secret job waiting for its words
     for (int unsigned i = 0; i < slots; i++) begin
@@ -697,7 +721,8 @@ class slx_tb_key_tests extends slx_tb_tests;
     if (requested < slots) slx_tb_error("key_debug: the secret jobs did not fill every staging slot");
     for (int unsigned core = 0; core < env.num_cores; core++) begin
       lite.write(REG_DBG_CTRL, core << 4, resp);
-      if (resp != RESP_SLVERR) slx_tb_error($sformatf("debug write for core %0d with a secret job answered %0d", core, resp));
+      if (resp != RESP_SLVERR)
+        slx_tb_error($sformatf("debug write for core %0d with a secret job answered %0d", core, resp));
     end
     lite.read(REG_DBG_STATUS, value, resp);
     if (resp != RESP_SLVERR) slx_tb_error($sformatf("debug read with a secret job on every core answered %0d", resp));
@@ -706,7 +731,8 @@ class slx_tb_key_tests extends slx_tb_tests;
     abort_context(0);
     env.wait_all(100000);
     lite.read(REG_DBG_STATUS, value, resp);
-    if (resp != RESP_OKAY || !value[1]) slx_tb_error($sformatf("debug not permitted after the secret jobs (%0d)", resp));
+    if (resp != RESP_OKAY || !value[1])
+      slx_tb_error($sformatf("debug not permitted after the secret jobs (%0d)", resp));
 
     // a secret job submitted while core 0 is halted waits or runs elsewhere
     lite.write_ok(REG_DBG_CTRL, 32'h1);
