@@ -89,7 +89,8 @@ Secret jobs, operands and records (finding 3)      key_basic        XGCD and INV
 Framing errors routed by ID (finding 11)           key_framing      missing last, early last, error word, unknown IDs,
                                                                     three requests open
 Dropped words and KEY_DROPPED                      key_dropped      unknown IDs, words after a fault, late words
-Request timeout (finding 12)                       key_timeout      every slot silent, partial stream, slow but in time
+Request timeout (finding 12)                       key_timeout      every slot silent, partial stream, slow but in time,
+                                                                    request never taken and withdrawn
 Abort of secret jobs (finding 12)                  key_abort        waiting on words, one in a core and one staged
 Result packet IDs on one handle (finding 14)       key_result_id    one aborted, both running
 Reset in a secret job (finding 6)                  key_reset_sweep  stream cut, reduction cut, state read after reset

@@ -327,6 +327,16 @@ class slx_tb_key_tests extends slx_tb_tests;
     end
     slx_tb_note($sformatf("key_timeout: latest result %0d cycles after its request, KEY_TIMEOUT %0d", latest, timeout));
     if (latest > timeout + 2000) slx_tb_error("key_timeout: a timed-out request ended over 2,000 cycles late");
+
+    // a request that the key manager never takes is withdrawn
+    key.req_stall = 100;
+    slow = secret("never taken", KEY_SILENT);
+    slow.optional = 1;
+    env.submit(0, slow.job);
+    env.wait_all(10 * timeout);
+    key.req_stall = 20;
+    if (key.withdrawn == 0 || slow.request != null)
+      slx_tb_error("key_timeout: a request that was never taken was not withdrawn");
     env.finish();
   endtask
 
