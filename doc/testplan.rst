@@ -37,12 +37,16 @@ Testbench
   it off, stop after some words or send nothing. Further words can be sent
   with unknown IDs or with the ID of a closed request, and the model counts
   every word the engine must drop. No request is taken while such a word is
-  on the stream, so it can never meet a reused ID.
+  on the stream, so it can never meet a reused ID. The model is reset with
+  the engine, as the specification requires of the integration.
 - The model checks each result packet against the reference model by ID:
   status, length and every word. It also checks that IDs of open requests
   are unique, that every accepted request gets exactly one packet, that
   requests and result words stay stable until accepted, and that a request
   is withdrawn only during an abort or after ``KEY_TIMEOUT``.
+- A secret job's descriptor points at decoy operand buffers and a filled
+  result area. The scoreboard fails the job if any of them is read or
+  written, and expects a record with the secret flag and zero iterations.
 - A secrecy watch runs in every test. It holds the operand words of every
   secret job of the run, before and after the strip and swap, and the words
   of its expected result. Every AXI write beat is compared with them at each
