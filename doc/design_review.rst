@@ -80,9 +80,10 @@ list carries it.
      - Halt and step act only while debug is permitted, the core resumes
        when permission drops, no secret job is staged on a halted core, and
        abort wins over halt.
-     - Top test ``key_debug`` (the secret term of the permission, halt then
-       a secret job). The lock, strap and abort cases are planned in
-       ``debug_halt``.
+     - Core runs ``core_*_halt`` (halts, steps and readouts with aborts,
+       ``make test``) and top test ``key_debug`` (the secret term of the
+       permission, halt then a secret job). The lock, strap and abort cases
+       at the top level are planned in ``debug_halt``.
    * - 8
      - The target campaigns at W = 1,024 do not fit the ten-minute test run.
      - medium

@@ -8,10 +8,13 @@ as ``check:NAME``, and the test summary reports it without failing the run.
 Features not built
 ------------------
 
-- Debug halt, step and state readout are not built. The debug window answers
-  SLVERR unless debug is permitted and otherwise reads zero. The permission
-  does not yet include the "no secret job on the selected core" term. Design
-  review row 7 is untested.
+- The debug window is built in ``slx_regs`` and the cores, but its
+  top-level tests (``debug_step``, ``debug_halt_resume``, ``debug_refused``,
+  the row 7 case, a debug access in the first cycle after reset and a strap
+  change in mid job) are not written. Besides ``debug_regs`` and the core
+  runs ``core_*_halt``, only the key tests ``key_debug`` (the secret term of
+  the permission, a secret job behind a halt) and ``key_reset_sweep`` (the
+  readout after a reset) exercise it.
 - ``make coverage`` does not exist, so line, branch and cover-point figures
   are not measured.
 
@@ -146,6 +149,17 @@ Weaknesses and open points
 - The port fold adds a path from the address register of the CPA through the
   weight rotation to the port residue registers. ``make synth`` has not been
   rerun since, so its timing at 575 MHz is not measured.
+- The debug halt adds three flops to ``slx_ctl`` (the update-aligned zero
+  flag) and a mux level on the path from the zero flag to the next select.
+  An upset of these flops in the cycle that the zero is reached changes
+  the number of lag updates, which gives a different but valid Bezout pair
+  that the checker does not report. The termination and zero-detect proofs
+  pass with them (``scripts/formal.sh termination zero``), but ``make
+  faults`` and ``make synth`` have not been rerun. The debug readout
+  (``slx_dbg``) alone at W = 1,024 synthesizes to 10,346 cells with a worst
+  slack of +622 ps before placement (``syn/synth.sh slx_dbg rtl/common.f
+  rtl/core.f W=1024``). The load it adds to the state flops inside
+  ``slx_core`` has not been timed.
 - An operand word that the key manager presents for a request the engine has
   already ended (by timeout, abort or a framing error) can still be waiting
   on ``key_in_valid_i`` when the result packet goes out and the ID returns to

@@ -140,7 +140,21 @@ aborts, and seeded and corner sets run at W = 16, 64 and 256 with random
 backpressure, constant-time cycle checks, aborts, resets, and an upset of u
 after the reduction that must cause a flagged rerun (one upset) or FAULT
 (an upset in both runs). At W = 1,024 the
-corner set and 20 constant-time random pairs run. ``unit_red_loop`` runs
+corner set and 20 constant-time random pairs run.
+
+The halt runs (``core_*_halt``) halt the core at random points of about one
+job cycle in 40, with aborts mixed in, on the first 100 jobs of each set at
+W = 8 to 256. At every halt they read all words of a, b, u, y, m and n, word
+255 of a, delta, the count, the job and a reserved code. They check both
+Bezout identities in exact integers, the sign words and the job fields, and
+compare the values, delta and count bit-exactly with the model's per-update
+trace (``dv/model/gen_trace.py``). Three halts in four end in a step, after
+which the count must be one higher. The job's result and iteration count
+are then compared with the vector file as for any other run, which checks
+that a halted job ends as an undisturbed one. A sixteenth of the W = 8 pairs
+is also halted about once in 16 cycles, without the trace.
+
+``unit_red_loop`` runs
 every W = 8 pair through ``slx_red`` and ``slx_ctl`` with the proof
 properties bound in as concurrent assertions. The ring, DMA, completion,
 staging and FIFO units have their own testbenches under ``dv/unit``.
@@ -148,11 +162,15 @@ staging and FIFO units have their own testbenches under ``dv/unit``.
 Planned tests
 -------------
 
-This case waits for the debug logic. Its rules are in the interface
+These cases wait for top-level debug tests. Their rules are in the interface
 specification already.
 
 ====================================================  ==================  ===================================================
 Case                                                  Test                Expected
 ====================================================  ==================  ===================================================
 Halt, then a secret job, lock, strap drop, abort      debug_halt          Core resumes, no secret job on a halted core
+Fast job stepped through every update                 debug_step          Readout after each step equals the model's trace
+Halt in mid run, read everything, resume              debug_halt_resume   Result and count of an undisturbed run
+Strap low, lock set, secret job on the core           debug_refused       Every debug access refused, other traffic unchanged
+Debug access right after reset, strap change in job   debug_reset         Refused in the sweep, core resumes on strap drop
 ====================================================  ==================  ===================================================

@@ -36,6 +36,7 @@ export -f run
           echo "8 exhaustive_W8 ct_s$shard +CT=1 +SHARDS=8 +SHARD=$shard"
         done
         echo "8 exhaustive_W8 abort +ABORT=1 +MAX=20000"
+        echo "8 exhaustive_W8 halt +HALT=16 +SHARDS=16 +SHARD=3 +WDOG=200000"
         echo "8 exhaustive_W8 secret_ct +SECRET=1 +CT=1 +MAX=4000"
         sets="corners_W8"
         ;;
@@ -54,6 +55,7 @@ export -f run
       echo "$w $set resets +RESETS=4 +MAX=2000"
       echo "$w $set rerun +UPSET=1 +MAX=200"
       echo "$w $set fault +UPSET=2 +MAX=200"
+      echo "$w $set halt +HALT=40 +ABORT=1 +MAX=100 +WDOG=400000 +TRACE=$vec/${set}_trace.txt"
       echo "$w $set port_rerun +UPSET=1 +UPSET_PORT=1 +MAX=100"
       echo "$w $set port_fault +UPSET=2 +UPSET_PORT=1 +MAX=100"
       echo "$w $set secret_ct +SECRET=1 +CT=1"
@@ -63,6 +65,13 @@ export -f run
     done
   done
 } >build/coretb/runs.txt
+
+# model traces for the halt runs, which read the first 100 jobs of a set
+awk '$3 == "halt" && $2 !~ /exhaustive/ {print $1, $2}' build/coretb/runs.txt | sort -u |
+  while read -r w set; do
+    scripts/run_check.sh core_trace_$set python3 dv/model/gen_trace.py "$vec/$set.txt" \
+      "$vec/${set}_trace.txt" --width "$w" --max 100
+  done
 xargs -P "$jobs" -L 1 bash -c 'scripts/run_check.sh core_${1}_$2 bash -c "run $0 $1 $2 ${*:3}"' \
   <build/coretb/runs.txt
 
