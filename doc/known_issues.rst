@@ -49,25 +49,6 @@ fold and are not covered by the residue check.
 Failing checks
 --------------
 
-- ``check:top_key_dropped_c1_w64`` and ``check:top_key_dropped_c2_w64``:
-  KEY_DROPPED is not in the register map. A read of 0x024 after the sweep
-  must answer OKAY with 0, and it answers SLVERR. The reads after words with
-  unknown IDs and after the dropped words of failed requests answer SLVERR
-  too.
-  The ``regs`` test still lists 0x024 as unmapped, and it must change with
-  the register.
-- ``check:top_key_reset_sweep_c1_w64``, ``check:top_key_reset_sweep_c2_w64``,
-  ``check:top_key_reset_sweep_c1_w256`` and
-  ``check:top_key_reset_sweep_c2_w256``: debug halt and readout are not
-  built, so no core halts for the state readout after the reset. The secret
-  jobs before and after the reset complete correctly.
-- ``check:top_key_debug_c1_w64`` and ``check:top_key_debug_c2_w64``: the
-  debug permission lacks its secret term. With a secret job staged on every
-  core, a DBG_CTRL write naming each core and a DBG_STATUS read answer OKAY
-  instead of SLVERR. At one core, the secret job submitted while the only
-  core is halted also sends its key request, so it was staged on the halted
-  core.
-
 - ``check:mutants``: four of the 31 mutant rows survive their tests, and the
   two waivers allowed are used on m04 and m16 (reasons in the table).
 

@@ -2,7 +2,6 @@
 
 class slx_tb_key_tests extends slx_tb_tests;
 
-  localparam bit [11:0] REG_KEY_DROPPED = 12'h024;
   localparam bit [11:0] REG_DBG_SELECT = 12'h808;
   localparam bit [11:0] REG_DBG_DATA = 12'h80C;
   localparam int unsigned PLAIN_JOBS = 8;  // plain jobs at the end of every key vector set
