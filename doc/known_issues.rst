@@ -134,6 +134,17 @@ Weaknesses and open points
   slack of +622 ps before placement (``syn/synth.sh slx_dbg rtl/common.f
   rtl/core.f W=1024``). The load it adds to the state flops inside
   ``slx_core`` has not been timed.
+- An operand word that the key manager presents for a request the engine has
+  already ended (by timeout, abort or a framing error) can still be waiting
+  on ``key_in_valid_i`` when the result packet goes out and the ID returns to
+  the free IDs. If the engine then issues a new request with that ID before it
+  takes the word, the word is taken as the first word of the new request.
+  The interface specification does not say how the engine tells such a
+  word apart, and no top test presents one, because the key manager model
+  takes no request while such a word is on the stream.
+- The zeroization of the staging and result slots after a secret job is not
+  observed directly by any top test. The core's own zeroization runs in the
+  core tests with secret job tokens.
 
 - The constant-time bound N_ct(w) = floor(1.75*w) is met exactly by the worst
   case at several small widths (w = 3, 4, 5, 6, 7, 9, 10, 11), so it has no
