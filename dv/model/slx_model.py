@@ -350,3 +350,20 @@ def job(opcode, ct, A, B, w, build_width):
         outcome["inv"] = canonical_inverse(b_a, B)
     outcome["result"] = to_field(outcome["inv"], w)
     return outcome
+
+
+# DEBUG READOUT
+class DebugRow(NamedTuple):
+    count: int  # updates applied so far
+    state: State
+
+
+def debug_trace(opcode, A, B, w, build_width):
+    """Core state as the debug window shows it, before the first update and after each one."""
+    staged = stage(opcode, A, B, w)
+    if staged.op_status != Status.ST_DONE:
+        raise ValueError("a fast job with an operand error never reaches the reduction")
+    run = reduce(staged.a0, staged.b0, build_width, False, w, trace=True)
+    rows = [DebugRow(0, start_state(staged.a0, staged.b0, build_width))]
+    rows += [DebugRow(count, step.after) for count, step in enumerate(run.trace, 1)]
+    return staged, rows

@@ -7,6 +7,7 @@ import unittest
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import debug_trace  # noqa: E402
 import slx_model as model  # noqa: E402
 from slx_model import OP_INV, OP_XGCD, Status  # noqa: E402
 
@@ -338,6 +339,57 @@ class Corners(unittest.TestCase):
         self.assertEqual(model.ct_iterations(1024), 1792)
         self.assertEqual(model.delta_bits(1024), 12)
         self.assertEqual(model.delta_bits(8), 5)
+
+
+class DebugTrace(unittest.TestCase):
+
+    def check_rows(self, opcode, A, B, w, build_width):
+        staged, rows = model.debug_trace(opcode, A, B, w, build_width)
+        g = math.gcd(A, B)
+        a0, b0 = staged.a0, staged.b0
+        self.assertEqual(a0 * b0 << 2 * staged.power, A * B)
+        self.assertEqual(b0 % 2, 1)
+
+        # start state and exact-integer identities after every update
+        first = rows[0].state
+        self.assertEqual((first.a, first.b, first.u, first.m, first.y, first.n),
+                         (a0, b0, 1, 0, 0, 1))
+        self.assertEqual(first.delta, a0.bit_length() - b0.bit_length())
+        limit = 1 << (model.delta_bits(build_width) - 1)
+        for index, row in enumerate(rows):
+            state = row.state
+            self.assertEqual(row.count, index)
+            self.assertEqual(state.u * a0 + state.m * b0, state.a)
+            self.assertEqual(state.y * a0 + state.n * b0, state.b)
+            self.assertTrue(-limit <= state.delta < limit)
+
+        # the first zero comes ZERO_LAG updates before the last row
+        zeros = [row.count for row in rows if row.state.a == 0 or row.state.b == 0]
+        self.assertEqual(zeros[0] + model.ZERO_LAG, rows[-1].count)
+        self.assertEqual(abs(rows[-1].state.a + rows[-1].state.b), g >> staged.power)
+        self.assertEqual(zeros[0], model.job(opcode, 0, A, B, w, build_width)["iterations"])
+        return staged, rows
+
+    def test_random_pairs(self):
+        rng = random.Random(11)
+        for _ in range(200):
+            w = rng.choice((8, 64, 256))
+            A = rng.getrandbits(w) or 1
+            B = rng.getrandbits(w) or 3
+            self.check_rows(rng.choice(model.OPCODES), A, B, w, w)
+
+    def test_swap_and_power(self):
+        staged, rows = self.check_rows(OP_XGCD, 3 << 5, 4 << 5, 64, 64)
+        self.assertEqual((staged.a0, staged.b0, staged.power, staged.swap), (4, 3, 5, True))
+        self.assertEqual(rows[1].state.a, 1)
+
+    def test_operand_error_refused(self):
+        with self.assertRaises(ValueError):
+            model.debug_trace(OP_XGCD, 0, 5, 64, 64)
+
+    def test_committed_trace_is_current(self):
+        with open(debug_trace.DEFAULT_OUT) as handle:
+            self.assertEqual(handle.read(), debug_trace.trace_text(64))
 
 
 PEAK_PAIRS = (
