@@ -183,3 +183,5 @@ class slx_tb_env extends slx_tb_mem_watch;
   endtask
 
 endclass
+
+`include "slx_tb_dbg.svh"

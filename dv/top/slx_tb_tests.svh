@@ -35,6 +35,8 @@ class slx_tb_tests;
       "ct_compare": test_ct_compare();
       "sustained": test_sustained();
       "debug_regs": test_debug_regs();
+      "debug_step", "debug_halt_resume", "debug_refused", "debug_secret", "debug_permission", "debug_reset":
+      slx_tb_dbg_run(env, ctl, rng.next32(), name);
       default: slx_tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
