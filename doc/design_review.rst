@@ -77,7 +77,11 @@ list carries it.
      - Halt and step act only while debug is permitted, the core resumes
        when permission drops, no secret job is staged on a halted core, and
        abort wins over halt.
-     - Planned (debug not built).
+     - Top tests ``debug_permission`` (every core halted while three contexts
+       submit, strap dropped, abort of a job on a halted core, lock set while
+       halted) and ``debug_secret`` (a secret job submitted with every core
+       halted), with one and two cores. ``debug_secret`` needs the key unit
+       and is listed in the known issues until then.
    * - 8
      - The target campaigns at W = 1,024 do not fit the ten-minute test run.
      - medium

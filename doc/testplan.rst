@@ -71,6 +71,67 @@ constant-time job is long enough to overlap another context. ``finding4``
 runs at W = 256 only. ``dv/top/tests.list`` holds one run per line as the test
 name and the build width.
 
+Debug window
+------------
+
+The debug tests use only the register port and the strap. Their expected
+readouts come from the model. ``dv/model/debug_trace.py`` writes the core state
+before the first update and after each update of three fast jobs at W = 64
+into ``dv/tests/cases/debug_trace_w64.txt``, and checks every job against
+``math.gcd``, ``pow(x, -1, m)`` and both Bezout identities in exact integers.
+A readout of a job that has no trace (a constant-time job halted in flight) is
+checked against both identities on the core's own operands, computed by the
+testbench from the vector's power and swap.
+
+To hold a job before its first update, a test halts every core, submits the
+job and takes the core that reads halted with the job's register, a count of
+0, ``a = a0`` and ``b = b0``. The other cores are then released. Every test
+runs with one and with two cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 41 41
+
+   * - Test
+     - Cases
+     - Expected
+   * - debug_step
+     - Three traced jobs (a swap with a common power of 2^3, an INV whose
+       delta starts below 0, a full-width XGCD), stepped through every update
+     - After k steps every word of a, b, u, y, m, n, delta and the count
+       equals row k of the trace. The last update ends the run with halt still
+       set, and the record matches the model.
+   * - debug_halt_resume
+     - Each traced job stepped part way, then an undisturbed run followed by
+       six copies halted at 1/8 to 6/8 of its span, and a constant-time job
+       halted up to 40 times
+     - Readouts equal the trace row of their count or meet both identities.
+       At least three halts land in mid run, and every record equals the
+       model, as the undisturbed run does.
+   * - debug_refused
+     - Strap low, then the lock set, each with six jobs and other register
+       traffic running
+     - SLVERR on every read and write of the four debug registers and every
+       core. DBG_SELECT and the halt bits keep their values, and the jobs
+       complete.
+   * - debug_secret
+     - A secret job submitted with every core halted, then the cores released
+     - No core refuses while halted and the job is not dispatched. Once
+       released, only the core holding the job refuses until its record.
+   * - debug_permission
+     - Every core halted while three contexts submit two jobs each, strap
+       dropped, abort of a constant-time job held on a halted core after one
+       step, lock set after two steps of another
+     - No record while halted. The strap drop resumes every core and clears
+       the halt bits. The aborted job ends ABORTED within 2,000 cycles plus
+       the drain time, and the lock releases the halted core.
+   * - debug_reset
+     - Halt, reset, a debug read and write presented in the first cycle after
+       the release, then four rounds of strap pulses in mid job, two of them
+       while halted
+     - SLVERR during the sweep, no halt bit after it, every job completes,
+       and a strap pulse clears the halt bits.
+
 Expectations left open
 ----------------------
 
@@ -101,7 +162,7 @@ staging and FIFO units have their own testbenches under ``dv/unit``.
 Planned tests
 -------------
 
-These cases wait for the key unit and the debug logic. Their rules are in the
+These cases wait for the key unit. Their rules are in the
 interface specification already.
 
 ====================================================  ==================  ===================================================
@@ -117,5 +178,4 @@ aborted                                                                   status
 Secret INV with k = 0 and with gcd(k, n) = 3          key_status          Record reads DONE with zero iterations, the status
                                                                           goes on the key result stream only
 Reset in a secret job, then debug readout             key_reset_sweep     Cleared state, next secret job correct
-Halt, then a secret job, lock, strap drop, abort      debug_halt          Core resumes, no secret job on a halted core
 ====================================================  ==================  ===================================================
