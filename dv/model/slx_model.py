@@ -358,12 +358,12 @@ class DebugRow(NamedTuple):
     state: State
 
 
-def debug_trace(opcode, A, B, w, build_width):
-    """Core state as the debug window shows it, before the first update and after each one."""
+def debug_trace(opcode, A, B, w, build_width, ct=False):
+    """Core state as the debug window shows it, before the first update cycle and after each one."""
     staged = stage(opcode, A, B, w)
     if staged.op_status != Status.ST_DONE:
-        raise ValueError("a fast job with an operand error never reaches the reduction")
-    run = reduce(staged.a0, staged.b0, build_width, False, w, trace=True)
+        raise ValueError("operand errors are not traced")
+    run = reduce(staged.a0, staged.b0, build_width, ct, w, trace=True)
     rows = [DebugRow(0, start_state(staged.a0, staged.b0, build_width))]
     rows += [DebugRow(count, step.after) for count, step in enumerate(run.trace, 1)]
     return staged, rows

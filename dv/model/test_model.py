@@ -343,8 +343,8 @@ class Corners(unittest.TestCase):
 
 class DebugTrace(unittest.TestCase):
 
-    def check_rows(self, opcode, A, B, w, build_width):
-        staged, rows = model.debug_trace(opcode, A, B, w, build_width)
+    def check_rows(self, opcode, A, B, w, build_width, ct=False):
+        staged, rows = model.debug_trace(opcode, A, B, w, build_width, ct)
         g = math.gcd(A, B)
         a0, b0 = staged.a0, staged.b0
         self.assertEqual(a0 * b0 << 2 * staged.power, A * B)
@@ -363,11 +363,16 @@ class DebugTrace(unittest.TestCase):
             self.assertEqual(state.y * a0 + state.n * b0, state.b)
             self.assertTrue(-limit <= state.delta < limit)
 
-        # the first zero comes ZERO_LAG updates before the last row
+        # the first zero comes ZERO_LAG updates before the run ends or the holds begin
         zeros = [row.count for row in rows if row.state.a == 0 or row.state.b == 0]
-        self.assertEqual(zeros[0] + model.ZERO_LAG, rows[-1].count)
+        lag_end = min(zeros[0] + model.ZERO_LAG, len(rows) - 1)
         self.assertEqual(abs(rows[-1].state.a + rows[-1].state.b), g >> staged.power)
-        self.assertEqual(zeros[0], model.job(opcode, 0, A, B, w, build_width)["iterations"])
+        self.assertEqual(zeros[0], model.job(opcode, ct, A, B, w, build_width)["iterations"])
+        if ct:
+            self.assertEqual(rows[-1].count, model.ct_iterations(w))
+            self.assertTrue(all(row.state == rows[lag_end].state for row in rows[lag_end:]))
+        else:
+            self.assertEqual(lag_end, rows[-1].count)
         return staged, rows
 
     def test_random_pairs(self):
@@ -376,7 +381,7 @@ class DebugTrace(unittest.TestCase):
             w = rng.choice((8, 64, 256))
             A = rng.getrandbits(w) or 1
             B = rng.getrandbits(w) or 3
-            self.check_rows(rng.choice(model.OPCODES), A, B, w, w)
+            self.check_rows(rng.choice(model.OPCODES), A, B, w, w, rng.random() < 0.3)
 
     def test_swap_and_power(self):
         staged, rows = self.check_rows(OP_XGCD, 3 << 5, 4 << 5, 64, 64)

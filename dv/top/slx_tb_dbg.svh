@@ -45,6 +45,11 @@ class slx_tb_dbg_trace;
   slx_tb_dbg_state rows[$];
   string line;  // the job line, to place a fresh copy of the job
 
+  // Updates after which the core still holds. The update that ends the run releases it.
+  function int unsigned last_held();
+    return job.ct ? rows.size() - 2 : job.iterations - 1;
+  endfunction
+
   function slx_tb_job copy(string name);
     slx_tb_job fresh = new();
     void'(fresh.parse(line));
@@ -176,17 +181,21 @@ class slx_tb_dbg;
     halted = 1;
   endtask
 
-  // One update of a halted core, done when it reads halted again with the step bit clear.
-  task step(int unsigned core, int unsigned timeout = 2000);
+  // One update of a halted core. The step that ends the run is not waited
+  // for, because the core then goes on.
+  task step(int unsigned core, bit wait_halted = 1);
+    int resp;
+    control(core, 1, 1, resp);
+    if (resp != RESP_OKAY) slx_tb_error($sformatf("debug: step of core %0d answered %0d", core, resp));
+    else if (wait_halted) wait_step(core, 2000);
+  endtask
+
+  // Waits until the selected core reads halted with no step waiting.
+  task wait_step(int unsigned core, int unsigned timeout);
     bit [31:0] value;
     bit [31:0] control_value;
     int resp;
     longint unsigned start = slx_tb_cycle;
-    control(core, 1, 1, resp);
-    if (resp != RESP_OKAY) begin
-      slx_tb_error($sformatf("debug: step of core %0d answered %0d", core, resp));
-      return;
-    end
     forever begin
       lite.read(REG_DBG_CTRL, control_value, resp);
       lite.read(REG_DBG_STATUS, value, resp);
@@ -194,7 +203,7 @@ class slx_tb_dbg;
         slx_tb_error($sformatf("debug: status read after a step answered %0d", resp));
         return;
       end
-      if (value[0] && !control_value[1]) break;
+      if (value[0] && !control_value[1]) return;
       if (slx_tb_cycle - start > timeout) begin
         slx_tb_error($sformatf("debug: core %0d not halted again %0d cycles after a step", core, timeout));
         return;
@@ -263,6 +272,26 @@ class slx_tb_dbg;
       slx_tb_error($sformatf("%s: iteration count %0d, model %0d", where, seen.count, expected.count));
     return match;
   endfunction
+
+  // Words above each register and the reserved codes, on a halted core already selected.
+  task check_extension(slx_tb_dbg_state expected, string where);
+    bit [31:0] data;
+    int resp;
+    for (int unsigned code = 0; code < DBG_VALUES; code++) begin
+      bit [31:0] sign = expected.value[code][$bits(slx_tb_big_t)-1] ? '1 : '0;
+      int unsigned word = code == DBG_DELTA ? 1 : 255;
+      read_word(code, word, data, resp);
+      if (resp != RESP_OKAY || data != sign)
+        slx_tb_error($sformatf("%s: register %0d word %0d reads %h (%0d), not its sign", where, code, word, data, resp
+                     ));
+    end
+    for (int unsigned code = DBG_COUNT; code < 16; code++) begin
+      int unsigned word = code <= DBG_JOB ? 1 : 0;
+      read_word(code, word, data, resp);
+      if (resp != RESP_OKAY || data != 0)
+        slx_tb_error($sformatf("%s: register %0d word %0d reads %h (%0d), not 0", where, code, word, data, resp));
+    end
+  endtask
 
   // The job register expected for a job of a context.
   function bit [31:0] job_word(slx_tb_job job);

@@ -134,15 +134,18 @@ class slx_tb_dbg_tests;
     for (int unsigned other = 0; other < env.num_cores; other++) if (other != core) dbg.halt(other, 0);
   endtask
 
-  // Every debug register refused, checked on each core.
-  task expect_refused(string where);
+  task expect_refused_read(bit [11:0] addr, string where);
     bit [31:0] value;
     int resp;
+    lite.read(addr, value, resp);
+    if (resp != RESP_SLVERR || value != 0) slx_tb_error($sformatf("%s: read answered %0d with %h", where, resp, value));
+  endtask
+
+  // Every debug register refused, checked on each core.
+  task expect_refused(string where);
+    int resp;
     bit [11:0] window[4] = '{REG_DBG_CTRL, REG_DBG_STATUS, REG_DBG_SELECT, REG_DBG_DATA};
-    foreach (window[i]) begin
-      lite.read(window[i], value, resp);
-      if (resp != RESP_SLVERR) slx_tb_error($sformatf("%s: read of %h answered %0d", where, window[i], resp));
-    end
+    foreach (window[i]) expect_refused_read(window[i], $sformatf("%s, %h", where, window[i]));
     for (int unsigned core = 0; core < env.num_cores; core++) begin
       lite.write(REG_DBG_CTRL, {26'h0, core[1:0], 4'b0011}, resp);
       if (resp != RESP_SLVERR) slx_tb_error($sformatf("%s: halt and step of core %0d answered %0d", where, core, resp));
@@ -173,7 +176,7 @@ class slx_tb_dbg_tests;
 
     foreach (traces[t]) begin
       slx_tb_job job = fresh(traces[t], "step");
-      int unsigned last = traces[t].rows.size() - 1;
+      int unsigned last = traces[t].last_held();
       longint unsigned start = slx_tb_cycle;
       int core;
       bit seen;
@@ -187,20 +190,36 @@ class slx_tb_dbg_tests;
       dbg.readout(core, state);
       if (state.job != dbg.job_word(job)) slx_tb_error($sformatf("%s: job register %h", job.describe(), state.job));
       void'(dbg.same(state, traces[t].rows[0], $sformatf("trace %0d before the first update", t)));
+      dbg.check_extension(traces[t].rows[0], $sformatf("trace %0d before the first update", t));
 
-      // Rows up to the one before the end of the run are read while halted. The
-      // last update ends the run, and the core must go on with halt still set.
-      for (int unsigned k = 1; k < last; k++) begin
+      for (int unsigned k = 1; k <= last; k++) begin
         dbg.step(core);
         dbg.readout(core, state);
         if (!dbg.same(state, traces[t].rows[k], $sformatf("trace %0d after update %0d", t, k))) break;
+        if (k == last / 2 || k == last) dbg.check_extension(traces[t].rows[k], $sformatf("trace %0d after %0d", t, k));
       end
-      dbg.step(core);
+
+      // the update that ends the run releases the core with halt still set
+      dbg.step(core, 0);
       wait_record(job, 20000, seen);
-      if (!seen) slx_tb_error($sformatf("%s: halt still holds the core after the last update", job.describe()));
+      if (!seen) slx_tb_error($sformatf("%s: halt still holds the core after the run", job.describe()));
       dbg.halt(core, 0);
       slx_tb_note($sformatf(
-                  "trace %0d: %0d updates stepped on core %0d in %0d cycles", t, last, core, slx_tb_cycle - start));
+                  "trace %0d: %0d updates stepped on core %0d in %0d cycles", t, last + 1, core, slx_tb_cycle - start));
+    end
+
+    // a step written before the job reaches ITER is its first update
+    if (env.num_cores == 1) begin
+      slx_tb_job job = fresh(traces[0], "early step");
+      slx_tb_dbg_state state;
+      int resp;
+      dbg.halt(0);
+      env.submit(0, job);
+      dbg.control(0, 1, 1, resp);
+      dbg.wait_step(0, 20000);
+      dbg.readout(0, state);
+      void'(dbg.same(state, traces[0].rows[1], "step written before ITER"));
+      dbg.halt(0, 0);
     end
     env.finish();
   endtask
@@ -220,7 +239,7 @@ class slx_tb_dbg_tests;
     // halted before the first update, stepped part way, read, resumed
     foreach (traces[t]) begin
       slx_tb_job job = fresh(traces[t], "stepped part way");
-      int unsigned steps = 1 + rng.below(traces[t].rows.size() - 2);
+      int unsigned steps = 1 + rng.below(traces[t].last_held());
       int core;
       slx_tb_dbg_state state;
       hold_job(t % used, job, core);
@@ -258,22 +277,16 @@ class slx_tb_dbg_tests;
           if (resp != RESP_OKAY || !value[0]) continue;
           dbg.readout(core, state);
           if (state.refused || state.job != dbg.job_word(job) || state.count == 0) continue;
-          if (state.count > traces[t].rows.size() - 1)
-            slx_tb_error(
-                $sformatf(
-                "%s: halted after %0d updates, the run has %0d", job.describe(), state.count, traces[t].rows.size() - 1
-                ));
-          else if (state.count < traces[t].rows.size() - 1 && dbg.same(
-                  state, traces[t].rows[state.count], $sformatf("trace %0d halted in flight", t)
-              ))
-            landed++;
+          if (state.count > traces[t].last_held())
+            slx_tb_error($sformatf("%s: halted after %0d updates", job.describe(), state.count));
+          else if (dbg.same(state, traces[t].rows[state.count], $sformatf("trace %0d halted in flight", t))) landed++;
         end
         dbg.halt_all(0);
         wait_record(job, 50000, seen);
       end
     end
 
-    // a constant-time job halted twice in flight
+    // a constant-time job without a trace, halted again and again in flight
     ct_job = take_valid(1, "constant-time halted");
     env.submit(1 % used, ct_job);
     for (int unsigned round = 0; round < 40 && ct_job.record_cycle == 0; round++) begin
@@ -305,10 +318,26 @@ class slx_tb_dbg_tests;
     wait_ready();
     for (int unsigned c = 0; c < used; c++) env.setup(c);
 
-    // known values while permitted
+    // refused even while permitted
     strap(1);
     lite.expect_read(REG_STATUS, 32'h7, 32'hF);
+    for (int unsigned core = 0; core < env.num_cores; core++) begin
+      dbg.select(core);
+      lite.expect_read(REG_DBG_STATUS, 32'h12, 32'hF7);
+    end
     lite.write_ok(REG_DBG_SELECT, 32'h0000_0205);
+    expect_refused_read(REG_DBG_DATA, "DBG_DATA with no core halted");
+    if (env.num_cores < CoresMax) begin
+      lite.write_refused(REG_DBG_CTRL, {26'h0, env.num_cores[1:0], 4'b0001});
+      lite.expect_read(REG_DBG_CTRL, {26'h0, 2'(env.num_cores - 1), 4'b0000});
+    end
+    lite.write_refused(REG_DBG_STATUS, 32'h0000_0001);
+    lite.write_refused(REG_DBG_DATA, 32'hFFFF_FFFF);
+    lite.write_refused(12'h810, 32'h0000_0001);
+    lite.write_refused(12'h8FC, 32'h0000_0001);
+    expect_refused_read(12'h810, "0x810");
+    expect_refused_read(12'h8FC, "0x8FC");
+    lite.expect_read(REG_DBG_SELECT, 32'h0000_0205);
     strap(0);
     lite.expect_read(REG_STATUS, 32'h1, 32'hF);
 
@@ -336,11 +365,12 @@ class slx_tb_dbg_tests;
     env.finish();
   endtask
 
-  // A secret job staged or running makes its core refuse every access. It
-  // needs the key manager, and until the key unit answers the test fails.
+  // A secret job staged or running makes its own core refuse every access,
+  // and it is never dispatched to a halted core. Both need the key unit.
   task test_secret();
     slx_tb_job job;
     int unsigned refusals = 0;
+    longint unsigned release_cycle;
     bit [31:0] value;
     int resp;
     strap(1);
@@ -350,12 +380,30 @@ class slx_tb_dbg_tests;
     job = env.take("secret");
     job.control[5] = 1'b1;
     job.any_status = 1;
+
+    // every core halted, so the job must wait in the ring
+    dbg.halt_all();
     env.submit(0, job);
-    while (job.record_cycle == 0 && slx_tb_cycle - job.doorbell_cycle < 40000) begin
+    while (slx_tb_cycle - job.doorbell_cycle < 3000) begin
       for (int unsigned core = 0; core < env.num_cores; core++) begin
         dbg.status(core, value, resp);
-        if (resp == RESP_SLVERR) refusals++;
+        if (resp != RESP_OKAY) slx_tb_error($sformatf("secret job: core %0d refused while halted", core));
       end
+      cycles(50);
+    end
+    if (job.record_cycle != 0) slx_tb_error("secret job completed with every core halted");
+
+    // released, the core that takes the job refuses and the others answer
+    dbg.halt_all(0);
+    release_cycle = slx_tb_cycle;
+    while (job.record_cycle == 0 && slx_tb_cycle - release_cycle < 40000) begin
+      int unsigned refused = 0;
+      for (int unsigned core = 0; core < env.num_cores; core++) begin
+        dbg.status(core, value, resp);
+        if (resp == RESP_SLVERR) refused++;
+      end
+      if (refused != 0 && refused == env.num_cores && env.num_cores > 1) slx_tb_error("secret job: every core refused");
+      refusals += refused;
       cycles(20);
     end
     if (refusals == 0) slx_tb_error("secret job: no debug access was refused while it was in the engine");
