@@ -76,7 +76,7 @@ Debug window
 
 The debug tests use only the register port and the strap. Their expected
 readouts come from the model. ``dv/model/debug_trace.py`` writes the core state
-before the first update and after each update of three fast jobs at W = 64
+before the first update and after each update cycle of four jobs at W = 64
 into ``dv/tests/cases/debug_trace_w64.txt``, and checks every job against
 ``math.gcd``, ``pow(x, -1, m)`` and both Bezout identities in exact integers.
 A readout of a job that has no trace (a constant-time job halted in flight) is
@@ -85,8 +85,8 @@ testbench from the vector's power and swap.
 
 To hold a job before its first update, a test halts every core, submits the
 job and takes the core that reads halted with the job's register, a count of
-0, ``a = a0`` and ``b = b0``. The other cores are then released. Every test
-runs with one and with two cores.
+0, ``a = a0`` and ``b = b0``. The other cores are then released. The tests
+work with one core and with two.
 
 .. list-table::
    :header-rows: 1
@@ -96,15 +96,18 @@ runs with one and with two cores.
      - Cases
      - Expected
    * - debug_step
-     - Three traced jobs (a swap with a common power of 2^3, an INV whose
-       delta starts below 0, a full-width XGCD), stepped through every update
+     - Four traced jobs (a swap with a common power of 2^3, an INV whose
+       delta starts below 0, a full-width XGCD and a constant-time XGCD with
+       hold cycles), stepped through every update cycle. With one core, a
+       step is also written before the job reaches ITER.
      - After k steps every word of a, b, u, y, m, n, delta and the count
-       equals row k of the trace. The last update ends the run with halt still
-       set, and the record matches the model.
+       equals row k of the trace, and the words above each register read as
+       its extension. The update that ends the run releases the core with
+       halt still set, and the record matches the model.
    * - debug_halt_resume
      - Each traced job stepped part way, then an undisturbed run followed by
-       six copies halted at 1/8 to 6/8 of its span, and a constant-time job
-       halted up to 40 times
+       twelve copies halted at 1/16 to 12/16 of its span, and a constant-time
+       job halted up to 40 times
      - Readouts equal the trace row of their count or meet both identities.
        At least three halts land in mid run, and every record equals the
        model, as the undisturbed run does.

@@ -262,11 +262,11 @@ class slx_tb_dbg_tests;
       env.submit(0, reference);
       wait_record(reference, 50000, seen);
       span = reference.record_cycle - reference.doorbell_cycle;
-      for (int unsigned point = 1; point <= 6; point++) begin
+      for (int unsigned point = 1; point <= 12; point++) begin
         slx_tb_job job = fresh(traces[t], "halted in flight");
         longint unsigned due;
         env.submit(0, job);
-        due = job.doorbell_cycle + span * point / 8;
+        due = job.doorbell_cycle + span * point / 16;
         while (slx_tb_cycle < due) cycles(1);
         dbg.halt_all();
         for (int unsigned core = 0; core < env.num_cores; core++) begin
@@ -283,6 +283,11 @@ class slx_tb_dbg_tests;
         end
         dbg.halt_all(0);
         wait_record(job, 50000, seen);
+        for (int unsigned i = 0; i < job.result_bytes(); i++)
+        if (env.mem.peek(job.res_addr + i) != env.mem.peek(reference.res_addr + i)) begin
+          slx_tb_error($sformatf("%s: result byte %0d differs from the undisturbed run", job.describe(), i));
+          break;
+        end
       end
     end
 
