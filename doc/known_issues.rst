@@ -55,6 +55,25 @@ Failing checks
   - m30 (``slx_red``, reset value of the zero flag) is overwritten on the
     first clock. Not proved at the ``slx_red`` level.
 
+- The debug window tests fail on the current RTL, which has the halt bit
+  and the permission but no halt, step or readout. They are listed until the
+  debug logic lands.
+
+  - ``check:top_debug_step_c1_w64``: no core reads halted before the first
+    update of a job.
+  - ``check:top_debug_halt_resume_c1_w64``: the same, and no halt lands in
+    mid run.
+  - ``check:top_debug_permission_c1_w64``: records are posted with every
+    core halted.
+  - ``check:top_debug_refused_c1_w64``: DBG_STATUS shows no sequencer state,
+    a DBG_DATA read with no core halted answers OKAY, and a DBG_CTRL write
+    naming a core at or above NUM_CORES is accepted.
+
+- ``check:top_debug_secret_c1_w64`` needs the key unit and the key manager
+  model. Until then the ring ends every secret descriptor with KEY_ERROR, no
+  secret job reaches a core, and the scoreboard does not expect the secret
+  flag in the record.
+
 Proofs not closed
 -----------------
 
