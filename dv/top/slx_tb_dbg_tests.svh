@@ -241,6 +241,7 @@ class slx_tb_dbg_tests;
       slx_tb_job job = fresh(traces[t], "stepped part way");
       int unsigned steps = 1 + rng.below(traces[t].last_held());
       int core;
+      bit seen;
       slx_tb_dbg_state state;
       hold_job(t % used, job, core);
       if (core < 0) begin
@@ -252,6 +253,7 @@ class slx_tb_dbg_tests;
       void'(dbg.same(state, traces[t].rows[steps], $sformatf("trace %0d after %0d steps", t, steps)));
       void'(dbg.identities(state, job, "stepped part way"));
       dbg.halt(core, 0);
+      wait_record(job, 20000, seen);
     end
 
     // an undisturbed run, then copies halted at points spread over its span
@@ -424,6 +426,7 @@ class slx_tb_dbg_tests;
     bit seen;
     bit [31:0] value;
     longint unsigned abort_cycle;
+    longint unsigned lock_cycle;
     slx_tb_dbg_state state;
     strap(1);
     wait_ready();
@@ -435,6 +438,7 @@ class slx_tb_dbg_tests;
     cycles(3000);
     foreach (env.ctx[c])
       if (env.ctx[c].on_bus != 0) slx_tb_error($sformatf("ctx %0d posted a record with every core halted", c));
+    slx_tb_note($sformatf("permission: %0d jobs held behind halts for 3000 cycles", env.outstanding()));
 
     // the strap drops in mid job and every core resumes
     strap(0);
@@ -460,6 +464,13 @@ class slx_tb_dbg_tests;
       env.ctx[used-1].consume();
       if (seen && held.seen_status != ST_ABORTED)
         slx_tb_error($sformatf("%s: status %h, abort must win over halt", held.describe(), held.seen_status));
+      slx_tb_note($sformatf(
+                  "permission: abort on a halted core, status %h, record %0d cycles after the abort",
+                  held.seen_status,
+                  held.record_cycle - abort_cycle
+                  ));
+      dbg.select(core);
+      lite.expect_read(REG_DBG_CTRL, {26'h0, 2'(core), 4'b0001});
     end
     dbg.halt_all(0);
     env.wait_all(200000);
@@ -474,8 +485,10 @@ class slx_tb_dbg_tests;
       void'(dbg.identities(state, held, "halted before the lock"));
       lite.write_ok(REG_CTRL, 1);
       dbg.forget();
+      lock_cycle = lite.write_cycle;
       wait_record(held, 20000, seen);
       if (!seen) slx_tb_error("the lock did not release the halted core");
+      else slx_tb_note($sformatf("permission: record %0d cycles after the lock", held.record_cycle - lock_cycle));
       expect_refused("locked after a halt");
       lite.expect_read(REG_STATUS, 32'hD, 32'hF);
     end
@@ -489,6 +502,7 @@ class slx_tb_dbg_tests;
     bit [31:0] value;
     int resp;
     int read_resp;
+    longint unsigned release_cycle;
     strap(1);
     wait_ready();
     dbg.halt_all();
@@ -502,11 +516,17 @@ class slx_tb_dbg_tests;
     dbg.forget();
     lite.max_delay = 0;
     ctl.rst_n = 1'b1;
+    release_cycle = slx_tb_cycle;
     fork
       lite.read(REG_DBG_STATUS, value, read_resp);
       lite.write(REG_DBG_CTRL, 32'h0000_0001, resp);
     join
     lite.max_delay = 2;
+    slx_tb_note($sformatf(
+                "reset: debug read taken at edge %0d and write at edge %0d after the release",
+                lite.read_cycle - release_cycle,
+                lite.write_cycle - release_cycle
+                ));
     if (read_resp != RESP_SLVERR) slx_tb_error($sformatf("debug read in the sweep answered %0d", read_resp));
     if (resp != RESP_SLVERR) slx_tb_error($sformatf("debug write in the sweep answered %0d", resp));
     wait_ready();
