@@ -192,8 +192,17 @@ class slx_tb_dbg_tests;
       void'(dbg.same(state, traces[t].rows[0], $sformatf("trace %0d before the first update", t)));
       dbg.check_extension(traces[t].rows[0], $sformatf("trace %0d before the first update", t));
 
+      // The count is selected before each step and read after it without a
+      // new select, because the step itself must start a fresh conversion.
       for (int unsigned k = 1; k <= last; k++) begin
+        bit [31:0] data;
+        int resp;
+        lite.write_ok(REG_DBG_SELECT, DBG_COUNT);
         dbg.step(core);
+        lite.read(REG_DBG_DATA, data, resp);
+        if (resp != RESP_OKAY || data != k)
+          slx_tb_error($sformatf(
+                       "trace %0d: count reads %0d (%0d) after step %0d without a new select", t, data, resp, k));
         dbg.readout(core, state);
         if (!dbg.same(state, traces[t].rows[k], $sformatf("trace %0d after update %0d", t, k))) break;
         if (k == last / 2 || k == last) dbg.check_extension(traces[t].rows[k], $sformatf("trace %0d after %0d", t, k));
@@ -269,16 +278,22 @@ class slx_tb_dbg_tests;
         longint unsigned due;
         env.submit(0, job);
         due = job.doorbell_cycle + span * point / 16;
+        lite.write_ok(REG_DBG_SELECT, DBG_COUNT);
         while (slx_tb_cycle < due) cycles(1);
         dbg.halt_all();
         for (int unsigned core = 0; core < env.num_cores; core++) begin
           slx_tb_dbg_state state;
           bit [31:0] value;
+          bit [31:0] count;
           int resp;
           dbg.status(core, value, resp);
           if (resp != RESP_OKAY || !value[0]) continue;
+          lite.read(REG_DBG_DATA, count, resp);
           dbg.readout(core, state);
           if (state.refused || state.job != dbg.job_word(job) || state.count == 0) continue;
+          if (resp != RESP_OKAY || count != state.count)
+            slx_tb_error($sformatf(
+                         "%s: count reads %0d (%0d) at the halt, then %0d", job.describe(), count, resp, state.count));
           if (state.count > traces[t].last_held())
             slx_tb_error($sformatf("%s: halted after %0d updates", job.describe(), state.count));
           else if (dbg.same(state, traces[t].rows[state.count], $sformatf("trace %0d halted in flight", t))) landed++;
