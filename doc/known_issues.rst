@@ -142,5 +142,12 @@ Weaknesses and open points
   before that arbiter moved into the shared round-robin picker. Its line is
   gone and the row left the table. The default index is read only when no
   request is found, so the fault is believed equivalent, but no proof was run.
+- The top-level tests pass with ``+verilator+seed+1``, as ``make test`` runs
+  them, but with seeds 2, 3, 6 and 7 even ``smoke`` fails in the first cycle
+  (the testbench's ready check or the ``slx_dma`` assertion
+  ValidsLowAfterReset). The testbench drives ``rst_ni`` low from time zero,
+  and when the random initial value is already low no falling edge occurs,
+  so the asynchronous reset takes effect only at the first clock edge. The
+  random initial state is therefore tried with one seed only.
 - ``duplicates`` still lists same-shape runs in port lists, instance
   connections and testbench signal declarations. They were left as they are.
