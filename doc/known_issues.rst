@@ -144,10 +144,8 @@ Weaknesses and open points
   request is found, so the fault is believed equivalent, but no proof was run.
 - The top-level tests pass with ``+verilator+seed+1``, as ``make test`` runs
   them, but with seeds 2, 3, 6 and 7 even ``smoke`` fails in the first cycle
-  (the testbench's ready check or the ``slx_dma`` assertion
-  ValidsLowAfterReset). The testbench drives ``rst_ni`` low from time zero,
-  and when the random initial value is already low no falling edge occurs,
-  so the asynchronous reset takes effect only at the first clock edge. The
+  after time zero (the testbench's ready check, or an assertion such as
+  ``slx_dma`` ValidsLowAfterReset). The cause has not been found, and the
   random initial state is therefore tried with one seed only.
 - ``duplicates`` still lists same-shape runs in port lists, instance
   connections and testbench signal declarations. They were left as they are.
