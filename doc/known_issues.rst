@@ -81,10 +81,11 @@ Failing checks
     a DBG_DATA read with no core halted answers OKAY, and a DBG_CTRL write
     naming a core at or above NUM_CORES is accepted.
 
-- ``check:top_debug_secret_c1_w64`` needs the key unit and the key manager
-  model. Until then the ring ends every secret descriptor with KEY_ERROR, no
-  secret job reaches a core, and the scoreboard does not expect the secret
-  flag in the record.
+- ``check:top_debug_secret_c1_w64`` needs the debug logic and a key manager
+  model in the top-level testbench. The testbench still ties the key port
+  off and fails on any key request, and the current permission lacks the
+  secret-job term. On the current RTL a secret job submitted with every core
+  halted is staged on a halted core and sends its key request.
 
 Proofs not closed
 -----------------
