@@ -77,11 +77,12 @@ list carries it.
      - Halt and step act only while debug is permitted, the core resumes
        when permission drops, no secret job is staged on a halted core, and
        abort wins over halt.
-     - Top tests ``debug_permission`` (every core halted while three contexts
+     - Core runs ``core_*_halt`` (halts, steps and readouts with aborts) and
+       top tests ``debug_permission`` (every core halted while three contexts
        submit, strap dropped, abort of a job on a halted core, lock set while
        halted) and ``debug_secret`` (a secret job submitted with every core
-       halted), with one and two cores. ``debug_secret`` needs the key unit
-       and is listed in the known issues until then.
+       halted), ``make test``. ``debug_secret`` needs a key manager model in
+       the top-level testbench and is listed in the known issues until then.
    * - 8
      - The target campaigns at W = 1,024 do not fit the ten-minute test run.
      - medium

@@ -2,6 +2,7 @@
 module slx_top
   import slx_pkg::*;
   import slx_axi_pkg::*;
+  import slx_core_pkg::*;
 #(
     parameter int unsigned W = 1024,
     parameter int unsigned NUM_CORES = 2,
@@ -202,6 +203,8 @@ module slx_top
   logic            [   NUM_CORES-1:0]                   core_secret;
   logic            [   NUM_CORES-1:0]                   secret_busy;
   logic                                                 key_dropped;
+  slx_dbg_req_t    [   NUM_CORES-1:0]                   dbg_req;
+  slx_dbg_rsp_t    [   NUM_CORES-1:0]                   dbg_rsp;
 
   logic            [   NUM_CORES-1:0]                   stage_key_valid;
   logic            [   NUM_CORES-1:0]                   stage_key_slot;
@@ -264,7 +267,6 @@ module slx_top
   logic            [   NUM_CORES-1:0]                   res_done_ready;
 
   assign ring_clear_done = 1'b1;
-  assign core_halted = '0;
   assign secret_busy = stage_secret | core_secret;
   assign sweep_done = ring_clear_done & cpl_clear_done & (&stage_clear_done) & (&core_clear_done);
 
@@ -292,6 +294,11 @@ module slx_top
       .core_busy_i   (core_busy),
       .sweep_done_i  (sweep_done),
       .debug_en_i    (debug_strap),
+      .key_dropped_i (key_dropped),
+      .core_secret_i (secret_busy),
+      .dbg_req_o     (dbg_req),
+      .dbg_rsp_i     (dbg_rsp),
+      .core_halted_o (core_halted),
       .coal_count_o  (coal_count),
       .coal_timeout_o(coal_timeout),
       .key_timeout_o (key_timeout),
@@ -436,7 +443,9 @@ module slx_top
         .res_wr_data_o   (res_wr_data[core]),
         .res_done_valid_o(res_done_valid[core]),
         .res_done_o      (res_done[core]),
-        .res_done_ready_i(res_done_ready[core])
+        .res_done_ready_i(res_done_ready[core]),
+        .dbg_req_i       (dbg_req[core]),
+        .dbg_rsp_o       (dbg_rsp[core])
     );
   end
 
@@ -542,10 +551,9 @@ module slx_top
   );
 
   // UNUSED
-  // The lock, the dropped-word pulse and the secret flags have no reader
-  // until slx_regs takes them.
-  logic unused_debug;
-  assign unused_debug = ^{lock, key_dropped, secret_busy};
+  // The lock is read inside slx_regs only.
+  logic unused_lock;
+  assign unused_lock = lock;
 
   // PARAMETER CHECKS
   if (W < 64 || W > WidthMax || (W % 64) != 0) begin : g_bad_width
