@@ -15,12 +15,6 @@ Features not built
   design review rows 3, 6 (secret part), 11, 12 and 14 are untested. The
   core's own zeroization is built and runs in the core tests with secret
   job tokens.
-- The debug window is built in ``slx_regs`` and the cores, but its
-  top-level tests (``debug_step``, ``debug_halt_resume``, ``debug_refused``,
-  the row 7 case, a debug access in the first cycle after reset and a strap
-  change in mid job) are not written. Only ``debug_regs`` and the core runs
-  ``core_*_halt`` exercise it, so the secret term of the permission and the
-  ring's refusal to stage a secret job on a halted core are untested.
 - ``make coverage`` does not exist, so line, branch and cover-point figures
   are not measured.
 
@@ -69,25 +63,15 @@ Failing checks
   - m30 (``slx_red``, reset value of the zero flag) is overwritten on the
     first clock. Not proved at the ``slx_red`` level.
 
-- The debug window tests fail on the current RTL, which has the halt bit
-  and the permission but no halt, step or readout. They are listed until the
-  debug logic lands.
-
-  - ``check:top_debug_step_c1_w64``: no core reads halted before the first
-    update of a job.
-  - ``check:top_debug_halt_resume_c1_w64``: the same, and no halt lands in
-    mid run.
-  - ``check:top_debug_permission_c1_w64``: records are posted with every
-    core halted.
-  - ``check:top_debug_refused_c1_w64``: DBG_STATUS shows no sequencer state,
-    a DBG_DATA read with no core halted answers OKAY, and a DBG_CTRL write
-    naming a core at or above NUM_CORES is accepted.
-
-- ``check:top_debug_secret_c1_w64`` needs the debug logic and a key manager
-  model in the top-level testbench. The testbench still ties the key port
-  off and fails on any key request, and the current permission lacks the
-  secret-job term. On the current RTL a secret job submitted with every core
-  halted is staged on a halted core and sends its key request.
+- ``check:top_debug_secret_c1_w64`` (and ``_c2_w64`` with two cores) fails
+  because the top-level testbench still ties the key port off. The test's
+  secret job sends its key request, which the testbench reports as an
+  error, gets no key words and ends with KEY_ERROR after KEY_TIMEOUT, and
+  the scoreboard does not expect the secret flag in its record. The debug
+  checks of the test pass on the current RTL: no core refuses and no key
+  request is sent while every core is halted, and the core that holds the
+  job refuses once the cores are released. With a key manager model the
+  job is to be served and expected as DONE.
 
 Proofs not closed
 -----------------
