@@ -8,13 +8,6 @@ as ``check:NAME``, and the test summary reports it without failing the run.
 Features not built
 ------------------
 
-- The key unit (``slx_key``) is not built. The key port is present and idle,
-  and ``slx_ring`` completes every secret descriptor with KEY_ERROR. The key
-  port rules of the interface specification (request IDs, timeout, one result
-  packet per request), the zeroization of the staging and result slots and
-  design review rows 3, 6 (secret part), 11, 12 and 14 are untested. The
-  core's own zeroization is built and runs in the core tests with secret
-  job tokens.
 - ``make coverage`` does not exist, so line, branch and cover-point figures
   are not measured.
 
@@ -167,5 +160,17 @@ Weaknesses and open points
   after time zero (the testbench's ready check, or an assertion such as
   ``slx_dma`` ValidsLowAfterReset). The cause has not been found, and the
   random initial state is therefore tried with one seed only.
+- ``slx_ring`` checks ``core_halted_i`` when it picks a core. A halt that is
+  set in the one cycle between the pick and the staging handshake still
+  lets that secret job be staged on the halted core.
+- A key word that arrives in the same cycle as its request's handshake is
+  dropped, because the request opens at the end of that cycle. The key
+  manager must answer from the next cycle on.
+- The ID pool is sized for four IDs per core (two staging slots and two
+  result slots). A change that lets a core hold more secret jobs at once
+  must grow the ID field, which ``slx_key`` checks at elaboration.
+- The cycle count of a constant-time secret job includes the key manager's
+  answer and the key result stream's backpressure, so it is fixed only for a
+  key manager of fixed timing.
 - ``duplicates`` still lists same-shape runs in port lists, instance
   connections and testbench signal declarations. They were left as they are.
