@@ -85,10 +85,12 @@ list carries it.
      - Halt and step act only while debug is permitted, the core resumes
        when permission drops, no secret job is staged on a halted core, and
        abort wins over halt.
-     - Core runs ``core_*_halt`` (halts, steps and readouts with aborts,
-       ``make test``) and top test ``key_debug`` (the secret term of the
-       permission, halt then a secret job). The lock, strap and abort cases
-       at the top level are planned in ``debug_halt``.
+     - Core runs ``core_*_halt`` (halts, steps and readouts with aborts) and
+       top tests ``debug_permission`` (every core halted while three contexts
+       submit, strap dropped, abort of a job on a halted core, lock set while
+       halted) and ``debug_secret`` (a secret job submitted with every core
+       halted), ``make test``. The top test ``key_debug`` checks the secret
+       term of the permission.
    * - 8
      - The target campaigns at W = 1,024 do not fit the ten-minute test run.
      - medium

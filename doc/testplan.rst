@@ -113,6 +113,70 @@ declared width of 200 so that bits above w fit in the operand words.
 ``dv/top/tests.list`` holds one run per line as the test name and the build
 width.
 
+Debug window
+------------
+
+The debug tests use only the register port and the strap. Their expected
+readouts come from the model. ``dv/model/debug_trace.py`` writes the core state
+before the first update and after each update cycle of four jobs at W = 64
+into ``dv/tests/cases/debug_trace_w64.txt``, and checks every job against
+``math.gcd``, ``pow(x, -1, m)`` and both Bezout identities in exact integers.
+A readout of a job that has no trace (a constant-time job halted in flight) is
+checked against both identities on the core's own operands, computed by the
+testbench from the vector's power and swap.
+
+To hold a job before its first update, a test halts every core, submits the
+job and takes the core that reads halted with the job's register, a count of
+0, ``a = a0`` and ``b = b0``. The other cores are then released. The tests
+work with one core and with two.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 41 41
+
+   * - Test
+     - Cases
+     - Expected
+   * - debug_step
+     - Four traced jobs (a swap with a common power of 2^3, an INV whose
+       delta starts below 0, a full-width XGCD and a constant-time XGCD with
+       hold cycles), stepped through every update cycle. With one core, a
+       step is also written before the job reaches ITER.
+     - After k steps every word of a, b, u, y, m, n, delta and the count
+       equals row k of the trace, and the words above each register read as
+       its extension. The update that ends the run releases the core with
+       halt still set, and the record matches the model.
+   * - debug_halt_resume
+     - Each traced job stepped part way, then an undisturbed run followed by
+       twelve copies halted at 1/16 to 12/16 of its span, and a constant-time
+       job halted up to 40 times
+     - Readouts equal the trace row of their count or meet both identities.
+       At least three halts land in mid run, and every record equals the
+       model, as the undisturbed run does.
+   * - debug_refused
+     - Strap low, then the lock set, each with six jobs and other register
+       traffic running
+     - SLVERR on every read and write of the four debug registers and every
+       core. DBG_SELECT and the halt bits keep their values, and the jobs
+       complete.
+   * - debug_secret
+     - A secret job submitted with every core halted, then the cores released
+     - No core refuses while halted and the job is not dispatched. Once
+       released, only the core holding the job refuses until its record.
+   * - debug_permission
+     - Every core halted while three contexts submit two jobs each, strap
+       dropped, abort of a constant-time job held on a halted core after one
+       step, lock set after two steps of another
+     - No record while halted. The strap drop resumes every core and clears
+       the halt bits. The aborted job ends ABORTED within 2,000 cycles plus
+       the drain time, and the lock releases the halted core.
+   * - debug_reset
+     - Halt, reset, a debug read and write presented in the first cycle after
+       the release, then four rounds of strap pulses in mid job, two of them
+       while halted
+     - SLVERR during the sweep, no halt bit after it, every job completes,
+       and a strap pulse clears the halt bits.
+
 Expectations left open
 ----------------------
 
@@ -140,21 +204,7 @@ aborts, and seeded and corner sets run at W = 16, 64 and 256 with random
 backpressure, constant-time cycle checks, aborts, resets, and an upset of u
 after the reduction that must cause a flagged rerun (one upset) or FAULT
 (an upset in both runs). At W = 1,024 the
-corner set and 20 constant-time random pairs run.
-
-The halt runs (``core_*_halt``) halt the core at random points of about one
-job cycle in 40, with aborts mixed in, on the first 100 jobs of each set at
-W = 8 to 256. At every halt they read all words of a, b, u, y, m and n, word
-255 of a, delta, the count, the job and a reserved code. They check both
-Bezout identities in exact integers, the sign words and the job fields, and
-compare the values, delta and count bit-exactly with the model's per-update
-trace (``dv/model/gen_trace.py``). Three halts in four end in a step, after
-which the count must be one higher. The job's result and iteration count
-are then compared with the vector file as for any other run, which checks
-that a halted job ends as an undisturbed one. A sixteenth of the W = 8 pairs
-is also halted about once in 16 cycles, without the trace.
-
-``unit_red_loop`` runs
+corner set and 20 constant-time random pairs run. ``unit_red_loop`` runs
 every W = 8 pair through ``slx_red`` and ``slx_ctl`` with the proof
 properties bound in as concurrent assertions. The ring, DMA, completion,
 staging, key and FIFO units have their own testbenches under ``dv/unit``.
@@ -171,19 +221,3 @@ in use, that exactly the accepted requests get their result packet, and
 that every word sent is either routed, dropped (counted by the
 ``dropped_o`` pulses) or the word that failed its request. ``unit_cpl``
 checks the length, data and status of every secret result packet.
-
-Planned tests
--------------
-
-These cases wait for top-level debug tests. Their rules are in the interface
-specification already.
-
-====================================================  ==================  ===================================================
-Case                                                  Test                Expected
-====================================================  ==================  ===================================================
-Halt, then a secret job, lock, strap drop, abort      debug_halt          Core resumes, no secret job on a halted core
-Fast job stepped through every update                 debug_step          Readout after each step equals the model's trace
-Halt in mid run, read everything, resume              debug_halt_resume   Result and count of an undisturbed run
-Strap low, lock set, secret job on the core           debug_refused       Every debug access refused, other traffic unchanged
-Debug access right after reset, strap change in job   debug_reset         Refused in the sweep, core resumes on strap drop
-====================================================  ==================  ===================================================

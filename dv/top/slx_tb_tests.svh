@@ -40,6 +40,8 @@ class slx_tb_tests;
         slx_tb_key_tests key_tests = new(env, ctl, rng.next32());
         key_tests.run(name);
       end
+      "debug_step", "debug_halt_resume", "debug_refused", "debug_secret", "debug_permission", "debug_reset":
+      slx_tb_dbg_run(env, ctl, rng.next32(), name);
       default: slx_tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
