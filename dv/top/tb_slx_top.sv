@@ -8,7 +8,13 @@ module tb_slx_top #(
   import slx_tb_pkg::*;
 
   logic clk = 1'b0;
-  always #1 clk = ~clk;
+
+  // The clock starts once the reset has fallen, so every asynchronously reset
+  // flop sees a falling edge whatever its random initial value.
+  initial begin
+    #2;
+    forever #1 clk = ~clk;
+  end
 
   slx_tb_ctl_if ctl (.clk(clk));
   slx_tb_axi_if axi (
@@ -173,8 +179,9 @@ module tb_slx_top #(
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("WATCHDOG=%d", watchdog)) watchdog = 5000000;
-    ctl.rst_n = 1'b0;
+    ctl.rst_n = 1'b1;
     ctl.debug_en = 1'b0;
+    #1 ctl.rst_n = 1'b0;
 
     env = new(axi, axil, seed, W, NUM_CTX, NUM_CORES, CreditJobs);
     env.key = new(key, axi, axil, seed * 11 + 4);
