@@ -32,19 +32,23 @@ core's result write port:
 =========  =====================  ====================
 W          Uniform points         Named points
 =========  =====================  ====================
-64         100.00% (339 of 339)   92.05% (162 of 176)
-1,024      99.84% (632 of 633)    87.43% (153 of 175)
+64         99.38% (319 of 321)    92.05% (162 of 176)
+1,024      100.00% (663 of 663)   87.43% (153 of 175)
 =========  =====================  ====================
 
-Every miss that is left is an upset of delta or of the zero flag of
-``slx_red``, which gives a different iteration count or a different but
-valid Bezout pair, as the architecture expected:
+No miss leaves a wrong result value or status. The misses that are left:
 
-- W = 64: 13 named points on ``ctl.delta_q`` and one on ``red.zero_q``. No
-  uniform point is missed.
-- W = 1,024: one uniform point (``ctl.delta_q`` bit 4 during ITER of a
-  constant-time XGCD, iteration count only) and 22 named points on
-  ``ctl.delta_q``.
+- W = 64, uniform: ``ctl.op_q`` bit 4 during ITER of a constant-time INV
+  (iteration count only), and ``seq.result_q.job`` bit 68 in the one cycle
+  of SQ_RESULT (``res_addr`` of the token). The token parity is checked only
+  before SQ_RESULT, so an upset of the held result token while the handoff
+  waits is not reported.
+- W = 64, named: 13 points on ``ctl.delta_q`` and one on ``red.zero_q``.
+- W = 1,024, named: 22 points on ``ctl.delta_q``. No uniform point is
+  missed.
+
+Upsets of delta and of the zero flag give a different iteration count or a
+different but valid Bezout pair, as the architecture expected.
 
 The campaign covers the core's flops only. The result RAM of ``slx_cpl`` and
 its read path to the AXI write data and the key port come after the port
