@@ -17,6 +17,7 @@ VLINT := --replication-limit 16384
 # Shipped configurations: name and parameters. They span W from 64 to 2,048,
 # one to four cores and one to sixteen contexts.
 TOP_CONFIGS := top_w64_c1_x8:-GW=64:-GNUM_CORES=1:-GNUM_CTX=8 \
+	top_w64_c1_x1:-GW=64:-GNUM_CORES=1:-GNUM_CTX=1 \
 	top_w64_c4_x1:-GW=64:-GNUM_CORES=4:-GNUM_CTX=1 \
 	top_w256_c2_x8:-GW=256:-GNUM_CORES=2:-GNUM_CTX=8 \
 	top_w512_c3_x16:-GW=512:-GNUM_CORES=3:-GNUM_CTX=16 \
@@ -78,8 +79,9 @@ test-unit:
 test-core:
 	@scripts/core_tests.sh
 
+# Every build of dv/top/configs.list, with the check names of scripts/top_tests.sh.
 test-top:
-	@scripts/top_tests.sh 1
+	@JOBS=$(JOBS) scripts/top_tests.sh
 
 # PROOFS AND MUTANTS
 FORMAL_PROOFS := shift zero bezout termination ct

@@ -1,33 +1,101 @@
 #!/usr/bin/env bash
-# Builds the top-level testbench once per width and runs dv/top/tests.list,
-# recording each test as top_NAME_wW.
-# Usage: top_tests.sh [NUM_CORES]
+# Usage: top_tests.sh [NUM_CORES | CONFIG...]
+# With no argument every build of dv/top/configs.list runs. NUM_CORES runs
+# dv/top/tests.list alone with that many cores and eight contexts. A check is
+# named top_TEST_cCORES_wW, with _xN added when the build has N contexts
+# other than eight.
 set -uo pipefail
-cores=${1:-1}
-jobs=$(nproc)
-widths=$(awk '{print $2}' dv/top/tests.list | sort -u | sed 's/W=//')
-for w in $widths; do
-  dir=build/top/c${cores}_w$w
-  mkdir -p "$dir"
-  scripts/run_check.sh build_top_c${cores}_w$w verilator --binary --timing --assert \
-    -x-assign unique -x-initial unique -Wno-WIDTH -O2 -CFLAGS -O1 --top-module tb_slx_top \
-    -GW="$w" -GNUM_CORES="$cores" -Mdir "$dir" -f rtl/top.f -f dv/top/tb.f -o sim -j "$jobs"
-done
+jobs=${JOBS:-$(nproc)}
+tests=dv/top/tests.list
+configs=dv/top/configs.list
+time_limit=${TOP_TIME_LIMIT:-1200}
 
+config_name() {
+  local w=$1 cores=$2 contexts=$3
+  if [ "$contexts" -eq 8 ]; then echo "c${cores}_w$w"; else echo "c${cores}_w${w}_x$contexts"; fi
+}
+
+# BUILDS: W, cores, contexts and test words
+mkdir -p build/top
+if [[ ${1:-} =~ ^[0-9]+$ ]]; then
+  awk '!/^#/ && NF {sub("W=", "", $2); print $2}' "$tests" | sort -un |
+    while read -r w; do echo "$w $1 8 list"; done >build/top/configs.txt
+else
+  grep -v '^#' "$configs" | awk 'NF' | while read -r w cores contexts words; do
+    name=$(config_name "$w" "$cores" "$contexts")
+    if [ $# -eq 0 ] || [[ " $* " == *" $name "* ]]; then echo "$w $cores $contexts $words"; fi
+  done >build/top/configs.txt
+fi
+if [ ! -s build/top/configs.txt ]; then
+  echo "FAIL top_configs" >>build/results.txt
+  echo "no top-level build selected by: $*"
+  exit 0
+fi
+
+# RUNS: config, W, cores, contexts, test, job limit
+while read -r w cores contexts words; do
+  name=$(config_name "$w" "$cores" "$contexts")
+  for word in $words; do
+    if [ "$word" = list ]; then
+      awk -v w="$w" -v cores="$cores" '!/^#/ && NF && $2 == "W=" w {
+          least = 1
+          for (i = 3; i <= NF; i++) if ($i ~ /^min_cores=/) { sub("min_cores=", "", $i); least = $i }
+          if (cores >= least) print $1 }' "$tests" |
+        while read -r test; do echo "$name $w $cores $contexts $test 0"; done
+    else
+      limit=0
+      [[ $word == *:* ]] && limit=${word#*:}
+      echo "$name $w $cores $contexts ${word%%:*} $limit"
+    fi
+  done
+done <build/top/configs.txt | sort -k2,2nr -s >build/top/runs.txt
+
+# The wide datapath puts a 2,052-bit '0 replication past the default limit.
+build_one() {
+  local w=$1 cores=$2 contexts=$3 threads=$4
+  local name
+  name=$(config_name "$w" "$cores" "$contexts")
+  mkdir -p "build/top/$name"
+  scripts/run_check.sh "build_top_$name" verilator --binary --timing --assert \
+    -x-assign unique -x-initial unique -Wno-WIDTH --replication-limit 16384 -O2 -CFLAGS -O1 \
+    --top-module tb_slx_top -GW="$w" -GNUM_CORES="$cores" -GNUM_CTX="$contexts" \
+    -Mdir "build/top/$name" -f rtl/top.f -f dv/top/tb.f -o sim -j "$threads"
+}
+export -f build_one config_name
+
+# Two builds at a time overlap the single-threaded front end of one with the
+# C++ compile of the other.
+slots=$((jobs >= 2 ? 2 : 1))
+threads=$(((jobs + slots - 1) / slots))
+awk '{print $1, $2, $3}' build/top/configs.txt | sort -k1,1nr |
+  xargs -P "$slots" -L 1 bash -c 'build_one "$0" "$1" "$2" '"$threads"
+
+# One run keeps an evenly spaced subset of the vectors when a limit is given.
+# A test with a job file in dv/tests/cases takes its jobs from there.
 run_one() {
-  local test=$1 w=$2 cores=$3
-  local dir=build/top/c${cores}_w$w
-  python3 dv/top/top_vectors.py --test "$test" --width "$w" --seed 1 --out "$dir/$test.vec" &&
-    "$dir/sim" +TEST="$test" +VECTORS="$dir/$test.vec" +SEED=1 +verilator+seed+1 \
-      +verilator+rand+reset+2 >"$dir/$test.log" 2>&1
+  local name=$1 w=$2 test=$3 limit=$4
+  local dir=build/top/$name
+  local cases=dv/tests/cases/top_$test.txt
+  local source=()
+  [ -f "$cases" ] && source=(--jobs "$cases")
+  [ -x "$dir/sim" ] || { echo "no simulator in $dir"; return 1; }
+  python3 dv/top/top_vectors.py --test "$test" --width "$w" --seed 1 "${source[@]}" --out "$dir/$test.all" ||
+    return 1
+  if [ "$limit" -gt 0 ]; then
+    total=$(grep -vc '^#' "$dir/$test.all")
+    awk -v keep="$limit" -v total="$total" '/^#/ {print; next}
+      { if (k < keep && n == int(k * total / keep)) { print; k++ } n++ }' "$dir/$test.all" >"$dir/$test.vec"
+  else
+    cp "$dir/$test.all" "$dir/$test.vec"
+  fi
+  timeout "$TOP_TIME_LIMIT" "$dir/sim" +TEST="$test" +VECTORS="$dir/$test.vec" +SEED=1 +verilator+seed+1 \
+    +verilator+rand+reset+2 >"$dir/$test.log" 2>&1
   grep -q "^TEST $test PASS" "$dir/$test.log"
 }
 export -f run_one
+export TOP_TIME_LIMIT=$time_limit
 
-while read -r test param; do
-  [ -z "$test" ] && continue
-  w=${param#W=}
-  echo "$test $w"
-done <dv/top/tests.list | xargs -P "$jobs" -n 2 bash -c \
-  'scripts/run_check.sh top_${0}_c'"$cores"'_w$1 bash -c "run_one $0 $1 '"$cores"'"'
+# Runs go widest first, so the long ones do not trail at the end.
+xargs -P "$jobs" -L 1 bash -c \
+  'scripts/run_check.sh "top_${4}_$0" bash -c "run_one $0 $1 $4 $5"' <build/top/runs.txt
 exit 0

@@ -35,6 +35,8 @@ class slx_tb_tests;
       "ct_compare": test_ct_compare();
       "sustained": test_sustained();
       "debug_regs": test_debug_regs();
+      "irq": test_irq();
+      "reorder": test_reorder();
       default: slx_tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1107,5 +1109,8 @@ class slx_tb_tests;
     lite.write_ok(REG_CTRL, 1);
     lite.write_refused(REG_DBG_CTRL, 32'h1);
   endtask
+
+  `include "slx_tb_irq.svh"
+  `include "slx_tb_cfg.svh"
 
 endclass
