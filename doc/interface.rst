@@ -452,6 +452,25 @@ or at once for a record of a descriptor with the irq flag. Setting the bit
 resets the count and the timer. The error bit is set when the context enters
 ERROR.
 
+The timing below is proposed and is what the top-level tests check. A record
+counts in the cycle its write response is received, and the timer of a
+context starts in that cycle for its first unreported record. A bit is set,
+and ``irq_o`` rises if the bit is enabled, 1 to 16 cycles after the event:
+
+- the write response of the record that reaches COAL_COUNT or carries the irq
+  flag;
+- COAL_TIMEOUT cycles after the write response of the first unreported
+  record;
+- the error response of a record write, or the acceptance (AW and W both
+  taken) of a register write that moves the context to ERROR;
+- for ``irq_o`` alone, the acceptance of an IRQ_MASK write that enables a bit
+  already set.
+
+``irq_o`` falls within 16 cycles of the acceptance of the IRQ_STATUS or
+IRQ_MASK write that leaves no enabled bit set. A record counts whether or not
+its completion bit is already set, and the mask has no effect on the count or
+the timer.
+
 Constant-time mode
 ------------------
 

@@ -32,6 +32,11 @@ Testbench
 - The top module checks that no ready or valid output is high during reset or
   in the first cycle after ``rst_ni`` rises, and that RREADY and BREADY stay
   high afterwards.
+- The interrupt model of ``irq`` applies the coalescing rule of the
+  interface specification to the record write responses seen on the bus.
+  Every enabled event must raise ``irq_o`` within the window the
+  specification gives, and every rise must belong to an event. A handler
+  reads IRQ_STATUS, clears the enabled bits and expects ``irq_o`` to fall.
 
 Expected values come from the Python reference model. ``dv/top/top_vectors.py``
 writes the job set of a test as a vector file before the run and checks every
@@ -63,13 +68,42 @@ Shared storage does not stall others (finding 4)   finding4        long constant
 Constant-time cycles and AXI sequence              ct_compare      zero, not invertible, bits above w, power of two
 Sustained load, core occupancy (``make perf``)     sustained       8 contexts x 16 jobs, W = 1,024, two cores
 Debug window permission and halt bit               debug_regs      strap set, halt bit read back, refused under lock
+Interrupt coalescing by count and timeout          irq             count 0 and 1, timeout 0, count first, timer first
+Interrupt flag, mask, W1C and error bit            irq             flag restarts the count, masked bit set, error bit
+Records of one context reordered across cores      reorder         long constant-time job, short jobs on the other core
 =================================================  ==============  ==========================================================
 
-Tests run at W = 64 with one core. Seven of them run again at W = 256, where
-operands have middle beats, the reset sweep outlasts the first doorbell and a
+``dv/top/tests.list`` holds one run per line as the test name, the build
+width and, for ``reorder``, the least number of cores. Every line runs with
+one core and again with two. Seven tests run again at W = 256, where operands
+have middle beats, the reset sweep outlasts the first doorbell and a
 constant-time job is long enough to overlap another context. ``finding4``
-runs at W = 256 only. ``dv/top/tests.list`` holds one run per line as the test
-name and the build width.
+and ``reorder`` run at W = 256 only.
+
+Builds
+------
+
+``dv/top/configs.list`` names the builds of the top-level testbench and the
+tests each one runs, and ``make test`` runs all of them. A check is named
+``top_TEST_cCORES_wW``, with ``_xN`` added when the build has N contexts
+other than eight (``top_smoke_c1_w64_x1``).
+
+======  =====  ========  ============================================================
+W       Cores  Contexts  Tests
+======  =====  ========  ============================================================
+64      1, 2   8         every W = 64 line of ``tests.list``
+256     1, 2   8         every W = 256 line, ``reorder`` with two cores only
+64      1, 4   1         smoke, random_jobs, abort, ct_compare
+512     3      16        smoke, random_jobs (16 jobs), abort, ct_compare (16), reorder
+1,024   2      8         smoke, random_jobs (8 jobs), abort, ct_compare (8), reorder
+2,048   1      16        smoke, random_jobs (6 jobs), abort, ct_compare (8)
+======  =====  ========  ============================================================
+
+A job count in brackets keeps an evenly spaced subset of the test's vectors,
+to bound the run time of the wide builds. The subset of ``ct_compare`` keeps
+at least two jobs of each opcode at w = 64 and at the build width, and
+``smoke`` runs both opcodes in both modes at the build width. ``abort`` keeps
+its whole set.
 
 Expectations left open
 ----------------------

@@ -51,13 +51,16 @@ while read -r w cores contexts words; do
 done <build/top/configs.txt | sort -k2,2nr -s >build/top/runs.txt
 
 # The wide datapath puts a 2,052-bit '0 replication past the default limit.
+# Constructors and initial blocks run once, so they are compiled without
+# optimization to shorten the wide builds.
 build_one() {
   local w=$1 cores=$2 contexts=$3 threads=$4
   local name
   name=$(config_name "$w" "$cores" "$contexts")
   mkdir -p "build/top/$name"
   scripts/run_check.sh "build_top_$name" verilator --binary --timing --assert \
-    -x-assign unique -x-initial unique -Wno-WIDTH --replication-limit 16384 -O2 -CFLAGS -O1 \
+    -x-assign unique -x-initial unique -Wno-WIDTH --replication-limit 16384 -O2 \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --output-split-cfuncs 2000 \
     --top-module tb_slx_top -GW="$w" -GNUM_CORES="$cores" -GNUM_CTX="$contexts" \
     -Mdir "build/top/$name" -f rtl/top.f -f dv/top/tb.f -o sim -j "$threads"
 }
