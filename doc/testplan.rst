@@ -95,8 +95,8 @@ W       Cores  Contexts  Tests
 256     1, 2   8         every W = 256 line, ``reorder`` with two cores only
 64      1, 4   1         smoke, random_jobs, abort, ct_compare
 512     3      16        smoke, random_jobs (16 jobs), abort, ct_compare (16), reorder
-1,024   2      8         smoke, random_jobs (8 jobs), abort, ct_compare (8), reorder
-2,048   1      16        smoke, random_jobs (6 jobs), abort, ct_compare (8)
+1,024   2      8         smoke, random_jobs (16 jobs), abort, ct_compare (16), reorder
+2,048   1      16        smoke, random_jobs (12 jobs), abort, ct_compare (12)
 ======  =====  ========  ============================================================
 
 A job count in brackets keeps an evenly spaced subset of the test's vectors,
