@@ -123,5 +123,12 @@ Weaknesses and open points
   before that arbiter moved into the shared round-robin picker. Its line is
   gone and the row left the table. The default index is read only when no
   request is found, so the fault is believed equivalent, but no proof was run.
+- The interrupt timing of the interface specification (1 to 16 cycles from
+  an event to ``irq_o``) is a proposal that ``irq`` and ``reorder`` check. The
+  outcome of an IRQ_STATUS write that clears a bit in the cycle an event sets
+  it again is not specified, and no test makes the two meet.
+- ``reorder`` shows that records wait for an older job on the other core, but
+  which core takes which job is not observed at the ports, and the test only
+  counts short results written before the long job's record.
 - ``duplicates`` still lists same-shape runs in port lists, instance
   connections and testbench signal declarations. They were left as they are.

@@ -69,7 +69,7 @@ Constant-time cycles and AXI sequence              ct_compare      zero, not inv
 Sustained load, core occupancy (``make perf``)     sustained       8 contexts x 16 jobs, W = 1,024, two cores
 Debug window permission and halt bit               debug_regs      strap set, halt bit read back, refused under lock
 Interrupt coalescing by count and timeout          irq             count 0 and 1, timeout 0, count first, timer first
-Interrupt flag, mask, W1C and error bit            irq             flag restarts the count, masked bit set, error bit
+Interrupt flag, mask, W1C and error bit            irq             flag restarts the count, rejected job counts, mask, error
 Records of one context reordered across cores      reorder         long constant-time job, short jobs on the other core
 =================================================  ==============  ==========================================================
 

@@ -181,6 +181,7 @@
   // TEST
   task test_irq();
     bit [31:0] value;
+    slx_tb_job rejected;
     slx_tb_job skipped[$];
     if (env.num_ctx < 2) begin
       slx_tb_error("irq needs two contexts");
@@ -234,6 +235,16 @@
     irq_check("irq flag");
     irq_jobs(0, 4, 1);
     irq_check("count after irq flag");
+
+    // a rejected descriptor's record counts like any other
+    set_coalescing(2, 0);
+    rejected = dummy("rejected");
+    void'(corrupt(rejected, "opcode0"));
+    coal_flags[0].push_back(1'b0);
+    env.submit(0, rejected);
+    env.wait_all(100000);
+    irq_jobs(0, 1, 1);
+    irq_check("rejected descriptor counted");
 
     // each context counts its own records
     set_coalescing(2, 0);
