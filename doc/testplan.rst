@@ -75,7 +75,7 @@ Records of one context reordered across cores      reorder         long constant
 
 ``dv/top/tests.list`` holds one run per line as the test name, the build
 width and, for ``reorder``, the least number of cores. Every line runs with
-one core and again with two. Seven tests run again at W = 256, where operands
+one core and again with two. Eight tests run again at W = 256, where operands
 have middle beats, the reset sweep outlasts the first doorbell and a
 constant-time job is long enough to overlap another context. ``finding4``
 and ``reorder`` run at W = 256 only.
