@@ -52,15 +52,18 @@ done <build/top/configs.txt | sort -k2,2nr -s >build/top/runs.txt
 
 # The wide datapath puts a 2,052-bit '0 replication past the default limit.
 # Constructors and initial blocks run once, so they are compiled without
-# optimization to shorten the wide builds.
+# optimization to shorten the wide builds. At W = 64 nothing is optimized,
+# which takes a third off the build (mutant runs repeat it) while every test
+# still runs in seconds.
 build_one() {
   local w=$1 cores=$2 contexts=$3 threads=$4
-  local name
+  local name fast=-O1
   name=$(config_name "$w" "$cores" "$contexts")
+  [ "$w" -le 64 ] && fast=-O0
   mkdir -p "build/top/$name"
   scripts/run_check.sh "build_top_$name" verilator --binary --timing --assert \
     -x-assign unique -x-initial unique -Wno-WIDTH --replication-limit 16384 -O2 \
-    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" --output-split-cfuncs 2000 \
+    -MAKEFLAGS "OPT_FAST=$fast OPT_SLOW=-O0 OPT_GLOBAL=$fast" --output-split-cfuncs 2000 \
     --top-module tb_slx_top -GW="$w" -GNUM_CORES="$cores" -GNUM_CTX="$contexts" \
     -Mdir "build/top/$name" -f rtl/top.f -f dv/top/tb.f -o sim -j "$threads"
 }

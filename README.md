@@ -67,7 +67,7 @@ slang, Yosys with read_slang, Python 3.11 and GNU make.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator -Wall and slang on each shipped configuration |
-| `make test` | Model tests, unit testbenches, core vectors, top-level tests |
+| `make test` | Model tests, unit testbenches, core vectors, top-level tests on every build of `dv/top/configs.list` |
 | `make elab` | Yosys elaboration, fails on a latch, loop, undriven or multiply driven net |
 | `make mutants` | The mutant table run against its tests, part of `make ci` |
 | `make formal` | SymbiYosys proofs at W = 8 to 16 (not part of `make ci`, see the known issues) |
