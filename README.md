@@ -61,8 +61,26 @@ missed at W = 64. `doc/known_issues.rst` lists everything that is missing or fai
 The test command is `make ci`, which runs `lint`, `test`, `elab` and
 `mutants` and ends with a line of passed and failed checks. A failing check
 that `doc/known_issues.rst` names is reported there and does not fail the
-run. On an 8-core machine it takes about 20 minutes. It needs Verilator 5,
-slang, Yosys with read_slang, Python 3.11 and GNU make.
+run. It needs Verilator 5, slang, Yosys with read_slang, Python 3.11 and GNU
+make.
+
+We timed `make ci` once on two cores (`taskset -c 0,1 env JOBS=2 make ci`)
+on a shared 8-core machine whose load average stayed near 25, so the figures
+are pessimistic. The run took 101 minutes of wall time and 109 minutes of CPU
+time, which is about 55 minutes on two idle cores. The W = 64 top-level
+testbench has since been built unoptimized (59 s of CPU time for one build
+instead of 93 s). With 4 such builds in `test` and 15 in `mutants` this
+should save about 9 minutes of CPU time, but the whole run has not been timed
+again.
+
+| Part | Wall time on two loaded cores |
+|---|---|
+| `lint` | 4 min |
+| `test`, model and unit testbenches | 5 min |
+| `test`, core vectors | 15 min |
+| `test`, top level (9 builds, 69 runs) | 29 min, of which the builds took 27 |
+| `elab` | 1 min |
+| `mutants` | 48 min |
 
 | Target | What it runs |
 |---|---|
