@@ -8,35 +8,36 @@ as ``check:NAME``, and the test summary reports it without failing the run.
 Features not built
 ------------------
 
-- The key unit (``slx_key``) is not built. The key port is present and idle,
-  and ``slx_ring`` completes every secret descriptor with KEY_ERROR. The key
-  port rules of the interface specification (request IDs, timeout, one result
-  packet per request), zeroization after a secret job and design review rows
-  3, 6 (secret part), 11, 12 and 14 are untested.
-- Debug halt, step and state readout are not built. The debug window answers
-  SLVERR unless debug is permitted and otherwise reads zero. The permission
-  does not yet include the "no secret job on the selected core" term. Design
-  review row 7 is untested.
 - ``make coverage`` does not exist, so line, branch and cover-point figures
   are not measured.
 
-Targets missed
---------------
+Upset campaign misses
+---------------------
 
-- Single-bit upsets (``make faults``, 1,000 uniform points plus 225 named
-  points, seed 1): at W = 64, 98.66% of the result-changing uniform upsets
-  are reported (295 of 299), against 99%. At W = 1,024 the figure is 99.84%
-  (625 of 626) and meets the target. The remaining misses:
+``make faults`` (1,000 uniform points plus 225 named points, seed 1) meets
+the 99% target at both widths since the residues are also folded at the
+core's result write port:
 
-  - Result words that pass the CPA output register, a lane register or the
-    word buffer after the checker's fold point are not checked, so an upset
-    there leaves the core with DONE and a wrong field.
-  - Upsets of delta, and of the control operation register, give a different
-    but valid Bezout pair or only a different iteration count and are not
-    reported, as the architecture expected.
-  - The job parity turns every upset of the held job token into FAULT, also
-    in fields that are no longer read, so some jobs that would have completed
-    correctly end as FAULT.
+=========  =====================  ====================
+W          Uniform points         Named points
+=========  =====================  ====================
+64         100.00% (339 of 339)   92.05% (162 of 176)
+1,024      99.84% (632 of 633)    87.43% (153 of 175)
+=========  =====================  ====================
+
+Every miss that is left is an upset of delta or of the zero flag of
+``slx_red``, which gives a different iteration count or a different but
+valid Bezout pair, as the architecture expected:
+
+- W = 64: 13 named points on ``ctl.delta_q`` and one on ``red.zero_q``. No
+  uniform point is missed.
+- W = 1,024: one uniform point (``ctl.delta_q`` bit 4 during ITER of a
+  constant-time XGCD, iteration count only) and 22 named points on
+  ``ctl.delta_q``.
+
+The campaign covers the core's flops only. The result RAM of ``slx_cpl`` and
+its read path to the AXI write data and the key port come after the port
+fold and are not covered by the residue check.
 
 Failing checks
 --------------
@@ -113,6 +114,27 @@ run.
 Weaknesses and open points
 --------------------------
 
+- The job parity turns every upset of the held job token into FAULT, also in
+  fields that are no longer read, so some jobs that would have completed
+  correctly end as FAULT.
+- An aborted secret job is handed over ``Z_core`` cycles after the core
+  stops it (up to 8 + 66 cycles at W = 2,048), because the zeroization comes
+  first.
+- The port fold adds a path from the address register of the CPA through the
+  weight rotation to the port residue registers. ``make synth`` has not been
+  rerun since, so its timing at 575 MHz is not measured.
+- The debug halt adds three flops to ``slx_ctl`` (the update-aligned zero
+  flag) and a mux level on the path from the zero flag to the next select.
+  An upset of these flops in the cycle that the zero is reached changes
+  the number of lag updates, which gives a different but valid Bezout pair
+  that the checker does not report. The termination and zero-detect proofs
+  pass with them (``scripts/formal.sh termination zero``), but ``make
+  faults`` and ``make synth`` have not been rerun. The debug readout
+  (``slx_dbg``) alone at W = 1,024 synthesizes to 10,346 cells with a worst
+  slack of +622 ps before placement (``syn/synth.sh slx_dbg rtl/common.f
+  rtl/core.f W=1024``). The load it adds to the state flops inside
+  ``slx_core`` has not been timed.
+
 - The constant-time bound N_ct(w) = floor(1.75*w) is met exactly by the worst
   case at several small widths (w = 3, 4, 5, 6, 7, 9, 10, 11), so it has no
   margin there. Above w = 12 the worst case comes from a search, which gives
@@ -130,5 +152,17 @@ Weaknesses and open points
 - ``reorder`` shows that records wait for an older job on the other core, but
   which core takes which job is not observed at the ports, and the test only
   counts short results written before the long job's record.
+- ``slx_ring`` checks ``core_halted_i`` when it picks a core. A halt that is
+  set in the one cycle between the pick and the staging handshake still
+  lets that secret job be staged on the halted core.
+- A key word that arrives in the same cycle as its request's handshake is
+  dropped, because the request opens at the end of that cycle. The key
+  manager must answer from the next cycle on.
+- The ID pool is sized for four IDs per core (two staging slots and two
+  result slots). A change that lets a core hold more secret jobs at once
+  must grow the ID field, which ``slx_key`` checks at elaboration.
+- The cycle count of a constant-time secret job includes the key manager's
+  answer and the key result stream's backpressure, so it is fixed only for a
+  key manager of fixed timing.
 - ``duplicates`` still lists same-shape runs in port lists, instance
   connections and testbench signal declarations. They were left as they are.

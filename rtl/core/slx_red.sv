@@ -11,7 +11,8 @@ module slx_red
     localparam int unsigned CW = 64 * slx_const_words(W)
 ) (
     input logic clk_i,
-    input logic rst_ni, // assertions only, the datapath is never reset
+    input logic rst_ni,  // assertions only, the datapath is never reset
+    input logic zeroize_end_i,  // last cycle of a zeroization, assertions only
 
     input logic [NS-1:0][AbLines-1:0] sel_a_i,
     input logic [NS-1:0][AbLines-1:0] sel_b_i,
@@ -42,7 +43,13 @@ module slx_red
     output logic zero_b_o,
 
     // word readout, bottom words of every vector
-    output logic [11:0][63:0] read_word_o  // as ac bs bc us uc ys yc ms mc ns nc
+    output logic [11:0][63:0] read_word_o,  // as ac bs bc us uc ys yc ms mc ns nc
+
+    // debug view of the whole state
+    output logic [1:0][NA-1:0] view_ab_sum_o,
+    output logic [1:0][NA-1:0] view_ab_carry_o,
+    output logic [3:0][NB-1:0] view_bz_sum_o,    // u y m n
+    output logic [3:0][NB-1:0] view_bz_carry_o
 );
 
   localparam int unsigned TA = NA + 3;
@@ -302,6 +309,19 @@ module slx_red
     assign read_word_o[4+2*v]   = 64'($signed(bz_sum_q[v]));
     assign read_word_o[4+2*v+1] = 64'($signed(bz_carry_q[v]));
   end
+
+  assign view_ab_sum_o   = ab_sum_q;
+  assign view_ab_carry_o = ab_carry_q;
+  assign view_bz_sum_o   = bz_sum_q;
+  assign view_bz_carry_o = bz_carry_q;
+
+  // ZEROIZATION
+  logic state_cleared;
+
+  assign state_cleared = a0_q == '0 && b0_q == '0 && a3_q == '0 && b3_q == '0 && ab_sum_q == '0 &&
+      ab_carry_q == '0 && bz_sum_q == '0 && bz_carry_q == '0 && zero_q == '0;
+
+  `SLX_ASSERT(Zeroized, zeroize_end_i |=> state_cleared, clk_i, rst_ni)
 
 `ifdef SLX_BOUND_CHECK
   // BOUND CHECK, simulation at small W only
