@@ -175,6 +175,13 @@ Weaknesses and open points
   after time zero (the testbench's ready check, or an assertion such as
   ``slx_dma`` ValidsLowAfterReset). The cause has not been found, and the
   random initial state is therefore tried with one seed only.
+- The interrupt timing of the interface specification (1 to 16 cycles from
+  an event to ``irq_o``) is a proposal that ``irq`` and ``reorder`` check. The
+  outcome of an IRQ_STATUS write that clears a bit in the cycle an event sets
+  it again is not specified, and no test makes the two meet.
+- ``reorder`` shows that records wait for an older job on the other core, but
+  which core takes which job is not observed at the ports, and the test only
+  counts short results written before the long job's record.
 - ``slx_ring`` checks ``core_halted_i`` when it picks a core. A halt that is
   set in the one cycle between the pick and the staging handshake still
   lets that secret job be staged on the halted core.

@@ -57,6 +57,11 @@ Testbench
 - The top module checks that no ready or valid output is high during reset or
   in the first cycle after ``rst_ni`` rises, and that RREADY and BREADY stay
   high afterwards.
+- The interrupt model of ``irq`` applies the coalescing rule of the
+  interface specification to the record write responses seen on the bus.
+  Every enabled event must raise ``irq_o`` within the window the
+  specification gives, and every rise must belong to an event. A handler
+  reads IRQ_STATUS, clears the enabled bits and expects ``irq_o`` to fall.
 
 Expected values come from the Python reference model. ``dv/top/top_vectors.py``
 writes the job set of a test as a vector file before the run and checks every
@@ -101,17 +106,45 @@ Reset in a secret job (finding 6)                  key_reset_sweep  stream cut, 
 SLVERR beside a secret job                         key_slverr       last beat of A and of B while the secret job runs
 Secret constant-time timing (finding 5)            key_ct           zero, not invertible, both even, above w, all ones
 Debug permission with secret jobs (finding 7)      key_debug        every slot secret, halt then a secret job
+Interrupt coalescing by count and timeout          irq              count 0 and 1, timeout 0, count first, timer first
+Interrupt flag, mask, W1C and error bit            irq              flag restarts the count, rejected job counts, mask, error
+Records of one context reordered across cores      reorder          long constant-time job, short jobs on the other core
 =================================================  ===============  ==========================================================
 
-Tests run at W = 64 with one core. Seven of them run again at W = 256, where
-operands have middle beats, the reset sweep outlasts the first doorbell and a
+``dv/top/tests.list`` holds one run per line as the test name, the build
+width and, for ``reorder``, the least number of cores. Every line runs with
+one core and again with two. Eight tests run again at W = 256, where operands
+have middle beats, the reset sweep outlasts the first doorbell and a
 constant-time job is long enough to overlap another context. ``finding4``
-runs at W = 256 only. The key tests run at W = 64, and ``key_basic``,
+and ``reorder`` run at W = 256 only. The key tests run at W = 64, and ``key_basic``,
 ``key_framing``, ``key_abort``, ``key_reset_sweep``, ``key_slverr`` and
 ``key_ct`` run again at W = 256, where ``key_basic`` and ``key_ct`` add a
 declared width of 200 so that bits above w fit in the operand words.
-``dv/top/tests.list`` holds one run per line as the test name and the build
-width.
+
+Builds
+------
+
+``dv/top/configs.list`` names the builds of the top-level testbench and the
+tests each one runs, and ``make test`` runs all of them. A check is named
+``top_TEST_cCORES_wW``, with ``_xN`` added when the build has N contexts
+other than eight (``top_smoke_c1_w64_x1``).
+
+======  =====  ========  ============================================================
+W       Cores  Contexts  Tests
+======  =====  ========  ============================================================
+64      1, 2   8         every W = 64 line of ``tests.list``
+256     1, 2   8         every W = 256 line, ``reorder`` with two cores only
+64      1, 4   1         smoke, random_jobs, abort, ct_compare
+512     3      16        smoke, random_jobs (16 jobs), abort, ct_compare (16), reorder
+1,024   2      8         smoke, random_jobs (16 jobs), abort, ct_compare (16), reorder
+2,048   1      16        smoke, random_jobs (12 jobs), abort, ct_compare (12)
+======  =====  ========  ============================================================
+
+A job count in brackets keeps an evenly spaced subset of the test's vectors,
+to bound the run time of the wide builds. The subset of ``ct_compare`` keeps
+at least two jobs of each opcode at w = 64 and at the build width, and
+``smoke`` runs both opcodes in both modes at the build width. ``abort`` keeps
+its whole set.
 
 Debug window
 ------------

@@ -42,6 +42,8 @@ class slx_tb_tests;
       end
       "debug_step", "debug_halt_resume", "debug_refused", "debug_secret", "debug_permission", "debug_reset":
       slx_tb_dbg_run(env, ctl, rng.next32(), name);
+      "irq": test_irq();
+      "reorder": test_reorder();
       default: slx_tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1117,6 +1119,9 @@ class slx_tb_tests;
     lite.write_ok(REG_CTRL, 1);
     lite.write_refused(REG_DBG_CTRL, 32'h1);
   endtask
+
+  `include "slx_tb_irq.svh"
+  `include "slx_tb_cfg.svh"
 
 endclass
 
