@@ -170,11 +170,13 @@ Weaknesses and open points
   before that arbiter moved into the shared round-robin picker. Its line is
   gone and the row left the table. The default index is read only when no
   request is found, so the fault is believed equivalent, but no proof was run.
-- The top-level tests pass with ``+verilator+seed+1``, as ``make test`` runs
-  them, but with seeds 2, 3, 6 and 7 even ``smoke`` fails in the first cycle
-  after time zero (the testbench's ready check, or an assertion such as
-  ``slx_dma`` ValidsLowAfterReset). The cause has not been found, and the
-  random initial state is therefore tried with one seed only.
+- ``make test`` runs the top-level tests with one seed of the random initial
+  state (``+verilator+seed+1``). ``smoke`` at W = 64 with one core was also
+  run by hand with seeds 1 to 12 and passes. The other tests were not run with
+  other seeds. The testbench forces the reset synchronizer high before the
+  reset falls, because a flop whose reset net starts low sees no falling edge
+  in simulation and kept its random state until the first clock, which failed
+  ``smoke`` with seeds 2, 3, 6 and 7.
 - The interrupt timing of the interface specification (1 to 16 cycles from
   an event to ``irq_o``) is a proposal that ``irq`` and ``reorder`` check. The
   outcome of an IRQ_STATUS write that clears a bit in the cycle an event sets

@@ -67,7 +67,7 @@ part_load() {
   local dir=$out/top_w1024_c2
   echo "== sustained load, top level W=1024 with two cores"
   rm -f "$out"/sustained.*
-  if ! verilator --binary --timing --assert -x-assign unique -x-initial unique -Wno-WIDTH -O2 \
+  if ! verilator --binary --timing --assert -x-assign unique -x-initial unique -Wno-WIDTH -Wno-MULTIDRIVEN -O2 \
     -MAKEFLAGS OPT_FAST=-O2 --top-module tb_slx_top -GW=1024 -GNUM_CORES=2 -Mdir "$dir" -f rtl/top.f \
     -f dv/top/tb.f -o sim -j "$shards" >"$out/build_top_w1024_c2.log" 2>&1; then
     echo "NOT MEASURED: top level W=1024 does not build (log: $out/build_top_w1024_c2.log)"

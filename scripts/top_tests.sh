@@ -54,7 +54,8 @@ done <build/top/configs.txt | sort -k2,2nr -s >build/top/runs.txt
 # Constructors and initial blocks run once, so they are compiled without
 # optimization to shorten the wide builds. At W = 64 nothing is optimized,
 # which takes a third off the build (mutant runs repeat it) while every test
-# still runs in seconds.
+# still runs in seconds. The testbench forces the reset synchronizer at time
+# zero, which Verilator reports as a second driver of that flop.
 build_one() {
   local w=$1 cores=$2 contexts=$3 threads=$4
   local name fast=-O1
@@ -62,7 +63,7 @@ build_one() {
   [ "$w" -le 64 ] && fast=-O0
   mkdir -p "build/top/$name"
   scripts/run_check.sh "build_top_$name" verilator --binary --timing --assert \
-    -x-assign unique -x-initial unique -Wno-WIDTH --replication-limit 16384 -O2 \
+    -x-assign unique -x-initial unique -Wno-WIDTH -Wno-MULTIDRIVEN --replication-limit 16384 -O2 \
     -MAKEFLAGS "OPT_FAST=$fast OPT_SLOW=-O0 OPT_GLOBAL=$fast" --output-split-cfuncs 2000 \
     --top-module tb_slx_top -GW="$w" -GNUM_CORES="$cores" -GNUM_CTX="$contexts" \
     -Mdir "build/top/$name" -f rtl/top.f -f dv/top/tb.f -o sim -j "$threads"

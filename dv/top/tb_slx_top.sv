@@ -179,9 +179,14 @@ module tb_slx_top #(
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("WATCHDOG=%d", watchdog)) watchdog = 5000000;
+    // The synchronizer output is set high before the reset falls. An
+    // asynchronously reset flop reacts to a falling edge only, and one that
+    // starts low would otherwise keep its random state until the first clock.
     ctl.rst_n = 1'b1;
     ctl.debug_en = 1'b0;
-    #1 ctl.rst_n = 1'b0;
+    force u_top.u_rst_sync.sync_q = '1;
+    #1 release u_top.u_rst_sync.sync_q;
+    ctl.rst_n = 1'b0;
 
     env = new(axi, axil, seed, W, NUM_CTX, NUM_CORES, CreditJobs);
     env.key = new(key, axi, axil, seed * 11 + 4);
