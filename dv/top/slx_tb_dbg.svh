@@ -165,22 +165,6 @@ class slx_tb_dbg;
     if (write_resp != RESP_OKAY) resp = write_resp;
   endtask
 
-  // Waits until the selected core reads halted. Returns 0 on a timeout or a refused access.
-  task wait_halted(int unsigned core, int unsigned timeout, output bit halted);
-    bit [31:0] value;
-    int resp;
-    longint unsigned start = slx_tb_cycle;
-    halted = 0;
-    forever begin
-      status(core, value, resp);
-      if (resp != RESP_OKAY) return;
-      if (value[0]) break;
-      if (slx_tb_cycle - start > timeout) return;
-      repeat (4) @(negedge lite.vif.clk);
-    end
-    halted = 1;
-  endtask
-
   // One update of a halted core. The step that ends the run is not waited
   // for, because the core then goes on.
   task step(int unsigned core, bit wait_halted = 1);

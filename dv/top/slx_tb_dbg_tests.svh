@@ -388,7 +388,7 @@ class slx_tb_dbg_tests;
   endtask
 
   // A secret job staged or running makes its own core refuse every access,
-  // and it is never dispatched to a halted core. Both need the key unit.
+  // and it is never dispatched to a halted core. Both need a key manager model.
   task test_secret();
     slx_tb_job job;
     int unsigned refusals = 0;
