@@ -429,6 +429,7 @@ class slx_tb_dbg_tests;
       cycles(20);
     end
     if (refusals == 0) slx_tb_error("secret job: no debug access was refused while it was in the engine");
+    slx_tb_note($sformatf("secret: %0d accesses refused while the job was in the engine", refusals));
     env.finish();
   endtask
 
