@@ -56,16 +56,6 @@ Failing checks
   - m30 (``slx_red``, reset value of the zero flag) is overwritten on the
     first clock. Not proved at the ``slx_red`` level.
 
-- ``check:top_debug_secret_c1_w64`` (and ``_c2_w64`` with two cores) fails
-  because the top-level testbench still ties the key port off. The test's
-  secret job sends its key request, which the testbench reports as an
-  error, gets no key words and ends with KEY_ERROR after KEY_TIMEOUT, and
-  the scoreboard does not expect the secret flag in its record. The debug
-  checks of the test pass on the current RTL: no core refuses and no key
-  request is sent while every core is halted, and the core that holds the
-  job refuses once the cores are released. With a key manager model the
-  job is to be served and expected as DONE.
-
 Proofs not closed
 -----------------
 
@@ -167,21 +157,9 @@ Weaknesses and open points
   gone and the row left the table. The default index is read only when no
   request is found, so the fault is believed equivalent, but no proof was run.
 - The top-level tests pass with ``+verilator+seed+1``, as ``make test`` runs
-  them, but with seeds 2, 3, 6 and 7 even ``smoke`` fails in the first cycle
-  after time zero (the testbench's ready check, or an assertion such as
-  ``slx_dma`` ValidsLowAfterReset). The cause has not been found, and the
-  random initial state is therefore tried with one seed only.
-- ``slx_ring`` checks ``core_halted_i`` when it picks a core. A halt that is
-  set in the one cycle between the pick and the staging handshake still
-  lets that secret job be staged on the halted core.
-- A key word that arrives in the same cycle as its request's handshake is
-  dropped, because the request opens at the end of that cycle. The key
-  manager must answer from the next cycle on.
-- The ID pool is sized for four IDs per core (two staging slots and two
-  result slots). A change that lets a core hold more secret jobs at once
-  must grow the ID field, which ``slx_key`` checks at elaboration.
-- The cycle count of a constant-time secret job includes the key manager's
-  answer and the key result stream's backpressure, so it is fixed only for a
-  key manager of fixed timing.
+  them, but with seeds 3 and 7 ``smoke`` still fails in the first cycle after
+  time zero (the testbench's check that no ready output is high). The cause
+  has not been found, and the random initial state is therefore tried with
+  one seed only.
 - ``duplicates`` still lists same-shape runs in port lists, instance
   connections and testbench signal declarations. They were left as they are.

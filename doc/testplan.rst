@@ -160,9 +160,11 @@ work with one core and with two.
        core. DBG_SELECT and the halt bits keep their values, and the jobs
        complete.
    * - debug_secret
-     - A secret job submitted with every core halted, then the cores released
-     - No core refuses while halted and the job is not dispatched. Once
-       released, only the core holding the job refuses until its record.
+     - A secret job served by the key manager model, submitted with every
+       core halted, then the cores released
+     - No core refuses and no key request is sent while every core is
+       halted. Once released, only the core holding the job refuses until
+       its record, which reads DONE with zero iterations.
    * - debug_permission
      - Every core halted while three contexts submit two jobs each, strap
        dropped, abort of a constant-time job held on a halted core after one

@@ -391,6 +391,7 @@ class slx_tb_dbg_tests;
   // and it is never dispatched to a halted core. Both need a key manager model.
   task test_secret();
     slx_tb_job job;
+    slx_tb_key_plan plan;
     int unsigned refusals = 0;
     longint unsigned release_cycle;
     bit [31:0] value;
@@ -399,9 +400,11 @@ class slx_tb_dbg_tests;
     wait_ready();
     env.setup(0);
     lite.write_ok(REG_KEY_TIMEOUT, 32'd20000);
-    job = env.take("secret");
+    job = take_valid(0, "secret");
     job.control[5] = 1'b1;
-    job.any_status = 1;
+    job.key_handle = 32'h0DB6_0001;
+    job.expect_rejected(ST_DONE);
+    plan = env.key.expect_job(job);
 
     // every core halted, so the job must wait in the ring
     dbg.halt_all();
@@ -414,6 +417,7 @@ class slx_tb_dbg_tests;
       cycles(50);
     end
     if (job.record_cycle != 0) slx_tb_error("secret job completed with every core halted");
+    if (plan.request != null) slx_tb_error("secret job sent its key request with every core halted");
 
     // released, the core that takes the job refuses and the others answer
     dbg.halt_all(0);
