@@ -60,16 +60,6 @@ Failing checks
   - m30 (``slx_red``, reset value of the zero flag) is overwritten on the
     first clock. Not proved at the ``slx_red`` level.
 
-- ``check:top_debug_secret_c1_w64`` (and ``_c2_w64`` with two cores) fails
-  because the top-level testbench still ties the key port off. The test's
-  secret job sends its key request, which the testbench reports as an
-  error, gets no key words and ends with KEY_ERROR after KEY_TIMEOUT, and
-  the scoreboard does not expect the secret flag in its record. The debug
-  checks of the test pass on the current RTL: no core refuses and no key
-  request is sent while every core is halted, and the core that holds the
-  job refuses once the cores are released. With a key manager model the
-  job is to be served and expected as DONE.
-
 Proofs not closed
 -----------------
 
