@@ -106,9 +106,12 @@ synth: results-clear
 nct:
 	@$(PYTHON) dv/model/nct_study.py
 
-# The flow runs on slx_top at W = 128 with one core, as syn/config.mk sets.
-pnr:
-	@$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+# The flow runs unit by unit, smallest first, at the sizes syn/config.mk sets.
+PNR_UNITS := slx_regs slx_dma slx_ring slx_stage slx_cpl slx_core
+
+pnr: results-clear
+	@for unit in $(PNR_UNITS); do $(RUN) pnr_$$unit scripts/pnr.sh $$unit; done
+	@scripts/summary.sh
 
 clean:
 	rm -rf $(BUILD)

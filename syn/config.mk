@@ -1,28 +1,62 @@
-# OpenROAD-flow-scripts configuration of slx_top at W = 128 with one core.
+# DESIGN picks the unit. Every unit is built as slx_top instantiates it at
+# W = 128 with one core and eight contexts, except where SLX_W_<unit> says.
+DESIGN ?= slx_top
+
 export PLATFORM = asap7
-export DESIGN_NAME = slx_top
-export DESIGN_NICKNAME = slx_top
+export DESIGN_NAME = $(DESIGN)
+export DESIGN_NICKNAME = $(DESIGN)
 
 # Taken while this file is being read, because MAKEFILE_LIST grows later.
 ifeq ($(origin SLX_ROOT),undefined)
 SLX_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 endif
 export SLX_ROOT
+
+# UNIT SIZES
+# slx_core at W = 128 is past the 40,000 cells that the flow routes in the
+# memory we have, so it runs at W = 64.
+SLX_W_slx_core = 64
+SLX_W = $(or $(SLX_W_$(DESIGN)),128)
+SLX_PARAMS_slx_regs = W $(SLX_W) NUM_CORES 1 NUM_CTX 8
+SLX_PARAMS_slx_ring = W $(SLX_W) NUM_CORES 1 NUM_CTX 8
+SLX_PARAMS_slx_dma = NUM_CORES 1
+SLX_PARAMS_slx_stage = W $(SLX_W) NUM_CTX 8
+SLX_PARAMS_slx_core = W $(SLX_W) NUM_CTX 8
+SLX_PARAMS_slx_cpl = W $(SLX_W) NUM_CORES 1 NUM_CTX 8
+SLX_PARAMS_slx_top = W $(SLX_W) NUM_CORES 1 NUM_CTX 8
+ifeq ($(SLX_PARAMS_$(DESIGN)),)
+$(error unknown DESIGN $(DESIGN))
+endif
+
+# SOURCES
 export VERILOG_FILES := $(shell cd $(SLX_ROOT) && sed -n 's|^\(rtl/.*\.sv\)$$|$(SLX_ROOT)/\1|p' rtl/common.f rtl/core.f rtl/top.f)
 export VERILOG_INCLUDE_DIRS = $(SLX_ROOT)/rtl/common
-export VERILOG_TOP_PARAMS = W 128 NUM_CORES 1
+export VERILOG_DEFINES = -DSLX_RAM_MACRO
+export VERILOG_TOP_PARAMS = $(SLX_PARAMS_$(DESIGN))
 export SDC_FILE = $(SLX_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
+# MACROS
+# Arrays past the 4,096-bit limit become register-file macros (slx_ram_1r1w).
+# The macros come with one timing view, used at both corners.
+SLX_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(SLX_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SLX_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# CORNERS
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# FLOORPLAN
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# SIGNOFF FIGURES
+export POST_FINAL_REPORT_TCL = $(SLX_ROOT)/syn/signoff.tcl

@@ -18,26 +18,86 @@ module slx_ram_1r1w #(
     output logic [   Width-1:0] read_data_o
 );
 
+  // MACRO SELECTION
+  // The layout flow sets SLX_RAM_MACRO and refuses arrays above ArrayMaxBits,
+  // so only those arrays go to ASAP7 register-file macros.
 `ifdef SLX_RAM_MACRO
-
-  // MACRO MAPPING
-  $fatal(1, "slx_ram_1r1w: no macro for Width %0d and Depth %0d", Width, Depth);
-
+  localparam int unsigned ArrayMaxBits = 4096;
+  localparam bit UseMacro = Width * Depth > ArrayMaxBits;
 `else
+  localparam bit UseMacro = 1'b0;
+`endif
+  localparam int unsigned MacroWidth = (Depth == 32) ? 46 : 64;
+  localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
 
   // BEHAVIOURAL MODEL
+  // Declared here, outside the generate, because testbenches probe storage_q.
   logic [Width-1:0] storage_q[Depth];
   logic [Width-1:0] read_data_q;
 
-  // A read of the address written in the same cycle returns the old data.
-  always_ff @(posedge clk_i) begin
-    if (write_i) storage_q[write_addr_i] <= write_data_i;
-    if (read_i) read_data_q <= storage_q[read_addr_i];
+  if (UseMacro) begin : gen_macro
+    logic [Columns*MacroWidth-1:0] write_data_wide;
+    logic [Columns*MacroWidth-1:0] read_data_wide;
+
+    assign write_data_wide = (Columns * MacroWidth)'(write_data_i);
+    assign read_data_o = read_data_wide[Width-1:0];
+
+    for (genvar column = 0; column < Columns; column++) begin : gen_column
+      if (Depth == 32) begin : gen_32x46
+        fakeregfile_32x46 u_macro (
+            .rdata_out(read_data_wide[column*MacroWidth+:MacroWidth]),
+            .raddr_in (read_addr_i),
+            .ren_in   (read_i),
+            .wdata_in (write_data_wide[column*MacroWidth+:MacroWidth]),
+            .waddr_in (write_addr_i),
+            .wen_in   (write_i),
+            .wmask_in ({MacroWidth{1'b1}}),
+            .rclk     (clk_i),
+            .wclk     (clk_i)
+        );
+      end else if (Depth == 64) begin : gen_64x64
+        fakeregfile_64x64 u_macro (
+            .rdata_out(read_data_wide[column*MacroWidth+:MacroWidth]),
+            .raddr_in (read_addr_i),
+            .ren_in   (read_i),
+            .wdata_in (write_data_wide[column*MacroWidth+:MacroWidth]),
+            .waddr_in (write_addr_i),
+            .wen_in   (write_i),
+            .wmask_in ({MacroWidth{1'b1}}),
+            .rclk     (clk_i),
+            .wclk     (clk_i)
+        );
+      end else if (Depth == 128) begin : gen_128x64
+        fakeregfile_128x64 u_macro (
+            .rdata_out(read_data_wide[column*MacroWidth+:MacroWidth]),
+            .raddr_in (read_addr_i),
+            .ren_in   (read_i),
+            .wdata_in (write_data_wide[column*MacroWidth+:MacroWidth]),
+            .waddr_in (write_addr_i),
+            .wen_in   (write_i),
+            .wmask_in ({MacroWidth{1'b1}}),
+            .rclk     (clk_i),
+            .wclk     (clk_i)
+        );
+      end else begin : gen_unmapped
+        $fatal(1, "slx_ram_1r1w: no macro for Width %0d and Depth %0d", Width, Depth);
+      end
+    end
+
+    // The macro leaves a read of the address written in the same cycle
+    // undefined, and its output is valid only in the cycle after a read.
+    `SLX_ASSERT(MacroNoReadOfWrite, !(write_i && read_i && write_addr_i == read_addr_i), clk_i,
+                rst_ni)
+
+  end else begin : gen_array
+    // A read of the address written in the same cycle returns the old data.
+    always_ff @(posedge clk_i) begin
+      if (write_i) storage_q[write_addr_i] <= write_data_i;
+      if (read_i) read_data_q <= storage_q[read_addr_i];
+    end
+
+    assign read_data_o = read_data_q;
   end
-
-  assign read_data_o = read_data_q;
-
-`endif
 
   // ASSERTIONS
   `SLX_ASSERT_KNOWN(WriteKnown, write_i, clk_i, rst_ni)

@@ -16,12 +16,15 @@ module slx_ram_1rw #(
     output logic [   Width-1:0] read_data_o
 );
 
+  // MACRO SELECTION
+  // The layout flow sets SLX_RAM_MACRO and refuses arrays above ArrayMaxBits.
+  // No one-port array is that large, so none is mapped yet.
 `ifdef SLX_RAM_MACRO
-
-  // MACRO MAPPING
-  $fatal(1, "slx_ram_1rw: no macro for Width %0d and Depth %0d", Width, Depth);
-
-`else
+  localparam int unsigned ArrayMaxBits = 4096;
+  if (Width * Depth > ArrayMaxBits) begin : gen_unmapped
+    $fatal(1, "slx_ram_1rw: no macro for Width %0d and Depth %0d", Width, Depth);
+  end
+`endif
 
   // BEHAVIOURAL MODEL
   logic [Width-1:0] storage_q[Depth];
@@ -34,8 +37,6 @@ module slx_ram_1rw #(
   end
 
   assign read_data_o = read_data_q;
-
-`endif
 
   // ASSERTIONS
   `SLX_ASSERT_KNOWN(EnableKnown, enable_i, clk_i, rst_ni)
