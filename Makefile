@@ -106,11 +106,13 @@ synth: results-clear
 nct:
 	@$(PYTHON) dv/model/nct_study.py
 
-# The flow runs unit by unit, smallest first, at the sizes syn/config.mk sets.
+# The flow runs unit by unit, smallest first, at the sizes syn/config.mk sets,
+# then the synthesized slx_top runs one job in Icarus.
 PNR_UNITS := slx_regs slx_dma slx_ring slx_stage slx_cpl slx_core
 
 pnr: results-clear
 	@for unit in $(PNR_UNITS); do $(RUN) pnr_$$unit scripts/pnr.sh $$unit; done
+	@$(RUN) gate_top_w128 scripts/gate.sh
 	@scripts/summary.sh
 
 clean:
