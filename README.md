@@ -75,11 +75,27 @@ slang, Yosys with read_slang, Python 3.11 and GNU make.
 | `make faults` | Single-bit upset campaign at W = 64 and 1,024 |
 | `make nct` | Constant-time bound study (exhaustive and adversarial) |
 | `make synth` | Yosys synthesis and OpenSTA timing on ASAP7 at the slow corner |
-| `make pnr` | The OpenROAD flow on `slx_top` at W = 128 with one core (not yet run) |
+| `make pnr` | The OpenROAD flow unit by unit at W = 128 with one core, then the gate-level run of `slx_top` in Icarus |
 
-The OpenROAD flow configuration in `syn/` builds `slx_top` at W = 128 with
-one core on ASAP7 at 575 MHz (`syn/config.mk`, `syn/constraint.sdc`). Neither
-the layout nor the full-size synthesis has been run to completion yet.
+The layout flow runs the stock OpenROAD flow on ASAP7 at 575 MHz, one unit
+at a time, because `slx_top` at W = 128 with one core is about 210,000 cells.
+Every unit is built from `syn/config.mk` and `syn/constraint.sdc`, with
+`DESIGN` naming the unit, and with the parameters that `slx_top` gives it at
+W = 128, one core and eight contexts.
+
+| Unit | Size in `make pnr` |
+|---|---|
+| `slx_regs`, `slx_ring`, `slx_dma`, `slx_stage`, `slx_cpl` | W = 128, one core, eight contexts |
+| `slx_core` | W = 64, eight contexts, because at W = 128 it is far past 40,000 cells |
+
+Only the flow defines `SLX_RAM_MACRO`. With it, `slx_ram_1r1w` maps an array
+above the flow's 4,096-bit limit to ASAP7 register-file macros (32 x 46,
+64 x 64 or 128 x 64, by depth), and keeps smaller arrays as flops. At this
+size only the reorder RAM of `slx_cpl` (32 x 129 bits) is mapped, to three
+32 x 46 macros. Simulation and lint never set the define. The macro models
+for simulation are in `dv/macro/`. `make pnr` ends with one XGCD job on the
+synthesized `slx_top` at W = 128 in Icarus, started from X
+(`dv/gate/tb_slx_gate.sv`).
 
 ## Measured results
 
