@@ -82,33 +82,44 @@ Timing and layout
 
 ``make synth`` synthesizes with Yosys and times with OpenSTA at the ASAP7
 slow corner against 1,739 ps, before placement (ideal clock, no wire load).
-At W = 1,024 (hierarchical ``slx_core``, 604,000 cells) the iteration path
-takes 1,195 ps (slack +485 ps) and the ``slx_ctl`` control path 1,186 ps
-(slack +467 ps). These misses remain:
+``slx_top`` at W = 128 with one core is 209,972 cells (26,459 flops). It
+meets the clock with 67.1 ps of slack and no failing endpoint. Its worst
+path runs from the register-port write address to the context
+configuration (1,392 endpoints within 100 ps of it). The DMA burst splitter
+page path, which failed by 63.7 ps before the page was stepped ahead of the
+ready input, now has 257.4 ps of slack.
 
-- ``slx_core`` alone fails by 126 ps from its input ``word_valid_i`` to the
-  checker residue registers (427 endpoints), with the input given 30% of the
-  period. Inside ``slx_top`` the word comes from a staging flop, and the flat
-  ``slx_top`` run at W = 128 does not show this path.
-- ``slx_top`` at W = 128 with one core failed by 63.7 ps from
-  ``m_axi_awready_i`` to the page register of the DMA burst splitter (4
-  endpoints). The splitter now steps the page in registers ahead of time, so
-  the ready input only drives a select. The DMA write engine alone shows no
-  failing endpoint with it, but the whole ``slx_top`` has not been
-  resynthesized since.
-- Synthesis merged the per-slice copies of the select registers into one flop
-  per line, so one select net drove 292 loads (866 ps, slack still +215 ps).
-  The copies now sit in their own process marked keep and survive synthesis,
-  which has not been timed again at W = 1,024.
-- The W = 1,024 run was made on the RTL before the late-select rewrite, which
-  kept the logic. It has not been repeated.
+CORE_RESULT
 
-``make pnr`` has not been run. ``slx_top`` at W = 128 with one core
-synthesizes to about 203,000 cells, five times the size at which the flow is
-to be run unit by unit, and the reorder RAM of ``slx_cpl`` (4,128 bits)
-exceeds the flow's 4,096-bit memory limit, so the RAM wrapper has to map it to
-a macro or split it first. The gate-level test from X in Icarus has not been
-run.
+The layout flow synthesizes each unit itself. Its cell counts, at the sizes
+of ``make pnr``, are:
+
+=============  ===============  ========
+Unit           Size             Cells
+=============  ===============  ========
+``slx_dma``    one core         8,370
+``slx_regs``   W = 128          12,889
+``slx_stage``  W = 128          13,300
+``slx_ring``   W = 128          22,270
+``slx_cpl``    W = 128          35,418 and three 32 x 46 register files
+``slx_core``   W = 64           74,156
+=============  ===============  ========
+
+``make pnr`` runs the units in the order of this table. Each run reads the
+flow's reports with ``scripts/pnr_check.py``, which fails on a missing
+figure, an unrouted design, a router DRC violation or a negative setup or
+hold slack at either corner. These checks fail or have not run:
+
+- ``check:pnr_slx_core``: ``slx_core`` at W = 64 is still 74,156 cells, past
+  the 40,000 cells for a unit and past the 60,000 cells that fill 18 GB, so
+  it cannot be placed and routed on our machines. W = 64 is the smallest
+  build width. The next step is to lay out its own units (``slx_red``,
+  ``slx_ctl``, ``slx_cpa``, ``slx_chk``, ``slx_seq``) one at a time.
+- ``check:pnr_slx_regs``: REGS_RESULT
+- The layout of ``slx_dma``, ``slx_stage``, ``slx_ring`` and ``slx_cpl`` has
+  not been run. Only its synthesis step ran, which in ``slx_cpl`` maps the
+  reorder RAM to three register-file macros within the memory limit.
+- ``check:gate_top_w128``: GATE_RESULT
 
 Weaknesses and open points
 --------------------------

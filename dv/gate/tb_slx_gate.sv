@@ -306,7 +306,10 @@ module tb_slx_gate;
   always @(posedge clk) begin
     if (check_known && $isunknown(control)) begin
       errors++;
-      if (errors < 10) $display("%t: control output unknown: %b", $time, control);
+      if (errors < 10) begin
+        $display("%t: control output unknown: %b", $time, control);
+        $fflush();
+      end
     end
   end
 
@@ -319,18 +322,18 @@ module tb_slx_gate;
 
   // READ CHANNEL
   logic [63:0] read_address;
-  logic [7:0] read_left;
+  logic [ 7:0] read_left;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       arready <= 1'b0;
-      rvalid <= 1'b0;
-      rlast <= 1'b0;
+      rvalid  <= 1'b0;
+      rlast   <= 1'b0;
     end else if (rvalid) begin
       if (rready) begin
         if (rlast) begin
-          rvalid <= 1'b0;
-          rlast <= 1'b0;
+          rvalid  <= 1'b0;
+          rlast   <= 1'b0;
           arready <= 1'b1;
         end else begin
           rdata <= memory[beat_index(read_address)];
@@ -363,7 +366,7 @@ module tb_slx_gate;
       write_open <= 1'b0;
     end else if (bvalid) begin
       if (bready) begin
-        bvalid <= 1'b0;
+        bvalid  <= 1'b0;
         awready <= 1'b1;
       end
     end else if (write_open) begin
@@ -448,6 +451,8 @@ module tb_slx_gate;
     check_known = 1'b1;
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+    progress("out of reset");
 
     // Wait for the clearing sweep
     cycles = 0;
@@ -457,6 +462,8 @@ module tb_slx_gate;
       cycles += 4;
     end
 
+    progress("sweep done");
+
     // Context 0 with two-entry rings
     register_write(12'h100, SqBase[31:0]);
     register_write(12'h104, SqBase[63:32]);
@@ -465,6 +472,8 @@ module tb_slx_gate;
     register_write(12'h110, 32'h0000_0101);
     register_write(12'h124, 32'h0000_0101);
     register_write(12'h114, 32'd1);
+
+    progress("job submitted");
 
     // Wait for the record
     cycles = 0;
@@ -491,8 +500,15 @@ module tb_slx_gate;
 
     if (errors == 0) $display("1 passed, 0 failed");
     else $display("0 passed, 1 failed (%0d errors)", errors);
+    $fflush();
     $finish;
   end
+
+  // Output is flushed at once, because the run is long and may be stopped.
+  task automatic progress(input string step);
+    $display("%t: %s, %0d errors", $time, step, errors);
+    $fflush();
+  endtask
 
   task automatic check_field(input string name, input logic [127:0] seen,
                              input logic [127:0] wanted);

@@ -114,7 +114,9 @@ and no result backpressure.
 | Model fast-mode mean at w = 1,024 (model figure) | at most 1.3*w | 1.102*w | `make nct` |
 | Iteration path, `slx_core` W = 1,024, slow corner, before placement | 1,739 ps | 1,195 ps | `make synth` |
 | `slx_ctl` control path, same run | 1,739 ps | 1,186 ps | `make synth` |
-| Worst setup slack, `slx_top` W = 128 one core, before placement | at least 0 | -63.7 ps (DMA page register) before the splitter fix, not rerun since | `make synth` |
+| Worst setup slack, `slx_top` W = 128 one core (209,972 cells), slow corner, before placement | at least 0 | +67.1 ps, no failing endpoint | `make synth` |
+| Layout, every unit at its `make pnr` size: routed, no router DRC, setup slack at WC and hold slack at BC | all routed, 0 violations, at least 0 | PNR_README | `make pnr` |
+| Gate-level `slx_top` W = 128 from X: control outputs known, one XGCD job | known, job passes | GATE_README | `make pnr` |
 | Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 99.84% (625 of 626) | `make faults` |
 | Same at W = 64 | at least 99% | 98.66% (295 of 299), missed | `make faults` |
 
