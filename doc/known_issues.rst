@@ -89,7 +89,19 @@ configuration (1,392 endpoints within 100 ps of it). The DMA burst splitter
 page path, which failed by 63.7 ps before the page was stepped ahead of the
 ready input, now has 257.4 ps of slack.
 
-CORE_RESULT
+The hierarchical ``slx_core`` at W = 1,024 was started again on the current
+RTL and stopped, unfinished, after an hour in technology mapping. Its last
+figures are still those from before the late-select rewrite: 604,000 cells,
+the iteration path at 1,195 ps (slack +485 ps) and the ``slx_ctl`` control
+path at 1,186 ps (slack +467 ps). From that run these points remain open:
+
+- ``slx_core`` alone failed by 126 ps from its input ``word_valid_i`` to the
+  checker residue registers (427 endpoints), with the input given 30% of the
+  period. Inside ``slx_top`` the word comes from a staging flop, and the
+  ``slx_top`` run at W = 128 meets the same 427 endpoints with 267.9 ps of
+  slack.
+- The per-slice copies of the select registers, now kept through synthesis,
+  have not been timed at W = 1,024.
 
 The layout flow synthesizes each unit itself. Its cell counts, at the sizes
 of ``make pnr``, are:
@@ -115,11 +127,26 @@ hold slack at either corner. These checks fail or have not run:
   it cannot be placed and routed on our machines. W = 64 is the smallest
   build width. The next step is to lay out its own units (``slx_red``,
   ``slx_ctl``, ``slx_cpa``, ``slx_chk``, ``slx_seq``) one at a time.
-- ``check:pnr_slx_regs``: REGS_RESULT
+- ``check:pnr_slx_regs``: the run was stopped in detailed routing, at 80% of
+  the first pass with 2,922 open violations, so no final figure exists.
+  After global routing the worst setup slack at WC was -5.7 ps (total
+  -7.4 ps) on the recovery path from ``rst_ni``, and hold was repaired. The
+  flow met hold on ``rst_ni`` (20 ps minimum input delay) with a chain of
+  about 280 ps of buffers, which then left the reset tree short of setup
+  time with the 522 ps maximum input delay.
 - The layout of ``slx_dma``, ``slx_stage``, ``slx_ring`` and ``slx_cpl`` has
   not been run. Only its synthesis step ran, which in ``slx_cpl`` maps the
   reorder RAM to three register-file macros within the memory limit.
-- ``check:gate_top_w128``: GATE_RESULT
+- ``check:gate_top_w128``: in Icarus, from X, every control output of the
+  synthesized ``slx_top`` is known through reset, STATUS.ready reads 1 about
+  20 cycles after reset and the configuration writes answer OKAY. About 50 cycles
+  after the doorbell, ``m_axi_awvalid_o`` and then ``m_axi_wvalid_o`` turn X.
+  ``m_axi_awvalid_o`` comes from a reset flop in ``slx_dma_wr``, loaded from
+  the ``busy_q`` flag of its burst splitter, which takes ``req_valid_i``. So
+  an X reaches the write request valid from state that is not reset, in
+  ``slx_cpl`` or in the DMA write queue. The source has not been found. The
+  netlist simulates at under one cycle per second, so the job has not been
+  run to its end.
 
 Weaknesses and open points
 --------------------------

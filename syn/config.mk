@@ -13,8 +13,8 @@ endif
 export SLX_ROOT
 
 # UNIT SIZES
-# slx_core at W = 128 is past the 40,000 cells that the flow routes in the
-# memory we have, so it runs at W = 64.
+# slx_core at W = 128 is far past the 40,000 cells of a unit, so it runs at
+# the smallest build width.
 SLX_W_slx_core = 64
 SLX_W = $(or $(SLX_W_$(DESIGN)),128)
 SLX_PARAMS_slx_regs = W $(SLX_W) NUM_CORES 1 NUM_CTX 8

@@ -407,7 +407,7 @@ module tb_slx_gate;
       if (axil_wready) axil_wvalid <= 1'b0;
     end
     while (!axil_bvalid) @(posedge clk);
-    if (axil_bresp != 2'b00) begin
+    if (axil_bresp !== 2'b00) begin
       errors++;
       $display("%t: write of %h to %h answered %b", $time, data, address, axil_bresp);
     end
@@ -424,6 +424,10 @@ module tb_slx_gate;
     axil_arvalid <= 1'b0;
     while (!axil_rvalid) @(posedge clk);
     data = axil_rdata;
+    if (axil_rresp !== 2'b00 || $isunknown(axil_rdata)) begin
+      errors++;
+      $display("%t: read of %h answered %b with %h", $time, address, axil_rresp, axil_rdata);
+    end
     axil_rready <= 1'b0;
   endtask
 
@@ -457,11 +461,15 @@ module tb_slx_gate;
     // Wait for the clearing sweep
     cycles = 0;
     value  = '0;
-    while (!value[0] && cycles < TimeoutCycles) begin
+    while (value[0] !== 1'b1 && cycles < TimeoutCycles) begin
       register_read(12'h00c, value);
       cycles += 4;
     end
 
+    if (value[0] !== 1'b1) begin
+      errors++;
+      $display("STATUS.ready not set after %0d cycles", cycles);
+    end
     progress("sweep done");
 
     // Context 0 with two-entry rings
@@ -478,11 +486,11 @@ module tb_slx_gate;
     // Wait for the record
     cycles = 0;
     value  = '0;
-    while (value[15:0] != 16'd1 && cycles < TimeoutCycles) begin
+    while (value[15:0] !== 16'd1 && cycles < TimeoutCycles) begin
       register_read(12'h120, value);
       cycles += 4;
     end
-    if (value[15:0] != 16'd1) begin
+    if (value[15:0] !== 16'd1) begin
       errors++;
       $display("no completion record after %0d cycles", cycles);
     end
