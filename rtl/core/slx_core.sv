@@ -16,6 +16,7 @@ module slx_core
 
     output logic          clear_done_o,
     output logic          busy_o,
+    output logic          secret_o,
     input  logic [NX-1:0] abort_i,
 
     // stage side
@@ -36,7 +37,11 @@ module slx_core
     output logic        [  63:0] res_wr_data_o,
     output logic                 res_done_valid_o,
     output slx_result_t          res_done_o,
-    input  logic                 res_done_ready_i
+    input  logic                 res_done_ready_i,
+
+    // debug window
+    input  slx_dbg_req_t dbg_req_i,
+    output slx_dbg_rsp_t dbg_rsp_o
 );
 
   localparam int unsigned NS = slx_slices(W);
@@ -61,13 +66,22 @@ module slx_core
 
   logic chk_clear, chk_check_start, chk_sign, chk_check_done, chk_check_ok;
   logic chk_inverse_start, chk_coef_from_cm, chk_inverse_done, chk_inverse_ok;
-  logic [1:0] chk_fold_enable, chk_inverse_source;
+  logic chk_port_clear, chk_port_ok;
+  slx_expect_e [2:0] chk_port_expect;
+  logic [2:0] chk_port_required;
+  logic [5:0] chk_power_residue;
+  logic [1:0] chk_fold_enable;
   slx_residue_e [1:0] chk_fold_target;
   logic [5:0] chk_start_exponent;
   logic [2:0] chk_inverse_k;
 
   logic [1:0] fold_valid, fold_first, fold_last;
   logic [1:0][63:0] fold_word;
+  logic zeroize_end;
+
+  logic zero_run, dbg_halted;
+  logic [  IterBits-1:0] dbg_count;
+  logic [DbgJobBits-1:0] dbg_job;
 
   slx_seq #(
       .W      (W),
@@ -77,6 +91,8 @@ module slx_core
       .rst_ni              (rst_ni),
       .clear_done_o        (clear_done_o),
       .busy_o              (busy_o),
+      .secret_o            (secret_o),
+      .zeroize_end_o       (zeroize_end),
       .abort_i             (abort_i),
       .job_valid_i         (job_valid_i),
       .job_i               (job_i),
@@ -133,12 +149,24 @@ module slx_core
       .chk_sign_o          (chk_sign),
       .chk_check_done_i    (chk_check_done),
       .chk_check_ok_i      (chk_check_ok),
+      .chk_port_clear_o    (chk_port_clear),
+      .chk_port_expect_o   (chk_port_expect),
+      .chk_port_required_o (chk_port_required),
+      .chk_power_residue_o (chk_power_residue),
+      .chk_port_ok_i       (chk_port_ok),
       .chk_inverse_start_o (chk_inverse_start),
-      .chk_inverse_source_o(chk_inverse_source),
       .chk_coef_from_cm_o  (chk_coef_from_cm),
       .chk_inverse_k_o     (chk_inverse_k),
       .chk_inverse_done_i  (chk_inverse_done),
-      .chk_inverse_ok_i    (chk_inverse_ok)
+      .chk_inverse_ok_i    (chk_inverse_ok),
+      .zero_run_i          (zero_run),
+      .dbg_halt_i          (dbg_req_i.halt),
+      .dbg_step_i          (dbg_req_i.step),
+      .dbg_step_taken_o    (dbg_rsp_o.step_taken),
+      .dbg_halted_o        (dbg_halted),
+      .dbg_state_o         (dbg_rsp_o.state),
+      .dbg_count_o         (dbg_count),
+      .dbg_job_o           (dbg_job)
   );
 
   // CONTROL
@@ -146,13 +174,14 @@ module slx_core
   logic [NS-1:0][BzLines-1:0] sel_u, sel_y;
   logic [5:0] a_sum_low, a_carry_low, b_sum_low, b_carry_low;
   logic [5:0] u_sum_low, u_carry_low, y_sum_low, y_carry_low;
-  logic signed [D-1:0] unused_delta;
+  logic signed [D-1:0] delta;
 
   slx_ctl #(
       .W(W)
   ) u_ctl (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .zeroize_end_i(zeroize_end),
       .cmd_i        (cmd),
       .bitlen_a_i   (bitlen_a),
       .bitlen_b_i   (bitlen_b),
@@ -172,17 +201,21 @@ module slx_core
       .sel_b_o      (sel_b),
       .sel_u_o      (sel_u),
       .sel_y_o      (sel_y),
-      .delta_o      (unused_delta)
+      .delta_o      (delta),
+      .zero_run_o   (zero_run)
   );
 
   // STATE
   logic [11:0][63:0] read_word;
+  logic [1:0][W+1:0] view_ab_sum, view_ab_carry;
+  logic [3:0][W+3:0] view_bz_sum, view_bz_carry;
 
   slx_red #(
       .W(W)
   ) u_red (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .zeroize_end_i  (zeroize_end),
       .sel_a_i        (sel_a),
       .sel_b_i        (sel_b),
       .sel_u_i        (sel_u),
@@ -205,8 +238,35 @@ module slx_core
       .y_carry_low_o  (y_carry_low),
       .zero_a_o       (zero_a),
       .zero_b_o       (zero_b),
-      .read_word_o    (read_word)
+      .read_word_o    (read_word),
+      .view_ab_sum_o  (view_ab_sum),
+      .view_ab_carry_o(view_ab_carry),
+      .view_bz_sum_o  (view_bz_sum),
+      .view_bz_carry_o(view_bz_carry)
   );
+
+  // DEBUG READOUT
+  slx_dbg #(
+      .W(W)
+  ) u_dbg (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .halted_i  (dbg_halted),
+      .select_i  (dbg_req_i.select),
+      .register_i(dbg_req_i.code),
+      .word_i    (dbg_req_i.word),
+      .ab_sum_i  (view_ab_sum),
+      .ab_carry_i(view_ab_carry),
+      .bz_sum_i  (view_bz_sum),
+      .bz_carry_i(view_bz_carry),
+      .delta_i   (delta),
+      .count_i   (dbg_count),
+      .job_i     (dbg_job),
+      .ready_o   (dbg_rsp_o.ready),
+      .data_o    (dbg_rsp_o.data)
+  );
+
+  assign dbg_rsp_o.halted = dbg_halted;
 
   // CPA
   slx_cpa #(
@@ -215,6 +275,7 @@ module slx_core
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (cpa_clear),
+      .zeroize_end_i  (zeroize_end),
       .buffer_fill_i  (cpa_fill),
       .buffer_full_o  (cpa_full),
       .start_i        (cpa_start),
@@ -256,10 +317,13 @@ module slx_core
   );
 
   // CHECKER
-  slx_chk u_chk (
+  slx_chk #(
+      .W(W)
+  ) u_chk (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clear_i         (chk_clear),
+      .zeroize_end_i   (zeroize_end),
       .fold_valid_i    (fold_valid),
       .fold_first_i    (fold_first),
       .fold_last_i     (fold_last),
@@ -267,12 +331,19 @@ module slx_core
       .fold_enable_i   (chk_fold_enable),
       .fold_target_i   (chk_fold_target),
       .start_exponent_i(chk_start_exponent),
+      .port_clear_i    (chk_port_clear),
+      .port_valid_i    (res_wr_valid_o),
+      .port_addr_i     (res_wr_addr_o),
+      .port_data_i     (res_wr_data_o),
+      .port_expect_i   (chk_port_expect),
+      .port_required_i (chk_port_required),
+      .power_residue_i (chk_power_residue),
+      .port_ok_o       (chk_port_ok),
       .check_start_i   (chk_check_start),
       .sign_i          (chk_sign),
       .check_done_o    (chk_check_done),
       .check_ok_o      (chk_check_ok),
       .inverse_start_i (chk_inverse_start),
-      .inverse_source_i(chk_inverse_source),
       .coef_from_cm_i  (chk_coef_from_cm),
       .modulus_a_i     (cpa_modulus_a),
       .inverse_k_i     (chk_inverse_k),
