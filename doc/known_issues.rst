@@ -93,7 +93,8 @@ Timing and layout
 
 ``make synth`` synthesizes with Yosys and times with OpenSTA at the ASAP7
 slow corner against 1,739 ps, before placement (ideal clock, no wire load).
-``slx_top`` at W = 128 with one core is 209,972 cells (26,459 flops). It
+``slx_top`` at W = 128 with one core, on the RTL before the key unit and the
+debug window were merged, is 209,972 cells (26,459 flops). It
 meets the clock with 67.1 ps of slack and no failing endpoint. Its worst
 path runs from the register-port write address to the context
 configuration (1,392 endpoints within 100 ps of it). The DMA burst splitter
@@ -149,7 +150,7 @@ hold slack at either corner. These checks fail or have not run:
   not been run. Only its synthesis step ran, which in ``slx_cpl`` maps the
   reorder RAM to three register-file macros within the memory limit.
 - ``check:gate_top_w128``: in Icarus, from X, every control output of the
-  synthesized ``slx_top`` is known through reset, STATUS.ready reads 1 about
+  synthesized ``slx_top`` (the netlist above, without the key unit) is known through reset, STATUS.ready reads 1 about
   20 cycles after reset and the configuration writes answer OKAY. About 50 cycles
   after the doorbell, ``m_axi_awvalid_o`` and then ``m_axi_wvalid_o`` turn X.
   ``m_axi_awvalid_o`` comes from a reset flop in ``slx_dma_wr``, loaded from

@@ -23,6 +23,7 @@ SLX_PARAMS_slx_dma = NUM_CORES 1
 SLX_PARAMS_slx_stage = W $(SLX_W) NUM_CTX 8
 SLX_PARAMS_slx_core = W $(SLX_W) NUM_CTX 8
 SLX_PARAMS_slx_cpl = W $(SLX_W) NUM_CORES 1 NUM_CTX 8
+SLX_PARAMS_slx_key = NUM_CORES 1 NUM_CTX 8
 SLX_PARAMS_slx_top = W $(SLX_W) NUM_CORES 1 NUM_CTX 8
 ifeq ($(SLX_PARAMS_$(DESIGN)),)
 $(error unknown DESIGN $(DESIGN))

@@ -91,7 +91,7 @@ W = 128, one core and eight contexts.
 
 | Unit | Size in `make pnr` |
 |---|---|
-| `slx_regs`, `slx_ring`, `slx_dma`, `slx_stage`, `slx_cpl` | W = 128, one core, eight contexts |
+| `slx_regs`, `slx_ring`, `slx_dma`, `slx_stage`, `slx_cpl`, `slx_key` | W = 128, one core, eight contexts |
 | `slx_core` | W = 64, eight contexts, because at W = 128 it is far past 40,000 cells (74,156 cells even at W = 64) |
 
 Only the flow defines `SLX_RAM_MACRO`. With it, `slx_ram_1r1w` maps an array
@@ -120,9 +120,9 @@ and no result backpressure.
 | Model fast-mode mean at w = 1,024 (model figure) | at most 1.3*w | 1.102*w | `make nct` |
 | Iteration path, `slx_core` W = 1,024, slow corner, before placement | 1,739 ps | 1,195 ps | `make synth` |
 | `slx_ctl` control path, same run | 1,739 ps | 1,186 ps | `make synth` |
-| Worst setup slack, `slx_top` W = 128 one core (209,972 cells), slow corner, before placement | at least 0 | +67.1 ps, no failing endpoint | `make synth` |
+| Worst setup slack, `slx_top` W = 128 one core (209,972 cells, RTL before the key unit), slow corner, before placement | at least 0 | +67.1 ps, no failing endpoint | `make synth` |
 | Layout, every unit at its `make pnr` size: routed, no router DRC, setup slack at WC and hold slack at BC | all routed, 0 violations, at least 0 | not met: `slx_core` is 74,156 cells at W = 64, `slx_regs` stopped in detailed routing, the other units not run (see the known issues) | `make pnr` |
-| Gate-level `slx_top` W = 128 from X: control outputs known, one XGCD job | known, job passes | not met: known through reset, then `m_axi_awvalid_o` X about 50 cycles after the doorbell | `make pnr` |
+| Gate-level `slx_top` W = 128 from X (RTL before the key unit): control outputs known, one XGCD job | known, job passes | not met: known through reset, then `m_axi_awvalid_o` X about 50 cycles after the doorbell | `make pnr` |
 | Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 99.84% (625 of 626) | `make faults` |
 | Same at W = 64 | at least 99% | 98.66% (295 of 299), missed | `make faults` |
 
