@@ -121,6 +121,7 @@ of ``make pnr``, are:
 =============  ===============  ========
 Unit           Size             Cells
 =============  ===============  ========
+``slx_key``    one core         2,546
 ``slx_dma``    one core         8,370
 ``slx_regs``   W = 128          12,889
 ``slx_stage``  W = 128          13,300
@@ -139,15 +140,15 @@ hold slack at either corner. These checks fail or have not run:
   it cannot be placed and routed on our machines. W = 64 is the smallest
   build width. The next step is to lay out its own units (``slx_red``,
   ``slx_ctl``, ``slx_cpa``, ``slx_chk``, ``slx_seq``) one at a time.
-- ``check:pnr_slx_regs``: the run was stopped in detailed routing, at 80% of
-  the first pass with 2,922 open violations, so no final figure exists.
+- ``check:pnr_slx_regs``: the run was stopped in detailed routing, after its
+  first pass with 5,177 violations open, so no final figure exists.
   After global routing the worst setup slack at WC was -5.7 ps (total
   -7.4 ps) on the recovery path from ``rst_ni``, and hold was repaired. The
   flow met hold on ``rst_ni`` (20 ps minimum input delay) with a chain of
   about 280 ps of buffers, which then left the reset tree short of setup
   time with the 522 ps maximum input delay.
-- The layout of ``slx_dma``, ``slx_stage``, ``slx_ring`` and ``slx_cpl`` has
-  not been run. Only its synthesis step ran, which in ``slx_cpl`` maps the
+- The layout of ``slx_key``, ``slx_dma``, ``slx_stage``, ``slx_ring`` and
+  ``slx_cpl`` has not been run. Only its synthesis step ran, which in ``slx_cpl`` maps the
   reorder RAM to three register-file macros within the memory limit.
 - ``check:gate_top_w128``: in Icarus, from X, every control output of the
   synthesized ``slx_top`` (the netlist above, without the key unit) is known through reset, STATUS.ready reads 1 about
