@@ -116,7 +116,8 @@ path at 1,186 ps (slack +467 ps). From that run these points remain open:
   have not been timed at W = 1,024.
 
 The layout flow synthesizes each unit itself. Its cell counts, at the sizes
-of ``make pnr``, are:
+of ``make pnr``, are below. All but ``slx_key`` were taken on the RTL before
+the key unit and the debug window were merged.
 
 =============  ===============  ========
 Unit           Size             Cells
