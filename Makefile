@@ -109,9 +109,14 @@ synth: results-clear
 nct:
 	@$(PYTHON) dv/model/nct_study.py
 
-# The flow runs on slx_top at W = 128 with one core, as syn/config.mk sets.
-pnr:
-	@$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+# The flow runs unit by unit, smallest first, at the sizes syn/config.mk sets,
+# then the synthesized slx_top runs one job in Icarus.
+PNR_UNITS := slx_key slx_dma slx_regs slx_stage slx_ring slx_cpl slx_core
+
+pnr: results-clear
+	@for unit in $(PNR_UNITS); do $(RUN) pnr_$$unit scripts/pnr.sh $$unit; done
+	@$(RUN) gate_top_w128 scripts/gate.sh
+	@scripts/summary.sh
 
 clean:
 	rm -rf $(BUILD)

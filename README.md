@@ -99,11 +99,27 @@ again.
 | `make faults` | Single-bit upset campaign at W = 64 and 1,024 |
 | `make nct` | Constant-time bound study (exhaustive and adversarial) |
 | `make synth` | Yosys synthesis and OpenSTA timing on ASAP7 at the slow corner |
-| `make pnr` | The OpenROAD flow on `slx_top` at W = 128 with one core (not yet run) |
+| `make pnr` | The OpenROAD flow unit by unit at W = 128 with one core, then the gate-level run of `slx_top` in Icarus |
 
-The OpenROAD flow configuration in `syn/` builds `slx_top` at W = 128 with
-one core on ASAP7 at 575 MHz (`syn/config.mk`, `syn/constraint.sdc`). Neither
-the layout nor the full-size synthesis has been run to completion yet.
+The layout flow runs the stock OpenROAD flow on ASAP7 at 575 MHz, one unit
+at a time, because `slx_top` at W = 128 with one core is about 210,000 cells.
+Every unit is built from `syn/config.mk` and `syn/constraint.sdc`, with
+`DESIGN` naming the unit, and with the parameters that `slx_top` gives it at
+W = 128, one core and eight contexts.
+
+| Unit | Size in `make pnr` |
+|---|---|
+| `slx_regs`, `slx_ring`, `slx_dma`, `slx_stage`, `slx_cpl`, `slx_key` | W = 128, one core, eight contexts |
+| `slx_core` | W = 64, eight contexts, because at W = 128 it is far past 40,000 cells (74,156 cells even at W = 64) |
+
+Only the flow defines `SLX_RAM_MACRO`. With it, `slx_ram_1r1w` maps an array
+above the flow's 4,096-bit limit to ASAP7 register-file macros (32 x 46,
+64 x 64 or 128 x 64, by depth), and keeps smaller arrays as flops. At this
+size only the reorder RAM of `slx_cpl` (32 x 129 bits) is mapped, to three
+32 x 46 macros. Simulation and lint never set the define. The macro models
+for simulation are in `dv/macro/`. `make pnr` ends with one XGCD job on the
+synthesized `slx_top` at W = 128 in Icarus, started from X
+(`dv/gate/tb_slx_gate.sv`).
 
 ## Measured results
 
@@ -122,7 +138,9 @@ and no result backpressure.
 | Model fast-mode mean at w = 1,024 (model figure) | at most 1.3*w | 1.102*w | `make nct` |
 | Iteration path, `slx_core` W = 1,024, slow corner, before placement | 1,739 ps | 1,195 ps | `make synth` |
 | `slx_ctl` control path, same run | 1,739 ps | 1,186 ps | `make synth` |
-| Worst setup slack, `slx_top` W = 128 one core, before placement | at least 0 | -63.7 ps (DMA page register) before the splitter fix, not rerun since | `make synth` |
+| Worst setup slack, `slx_top` W = 128 one core (209,972 cells, RTL before the key unit), slow corner, before placement | at least 0 | +67.1 ps, no failing endpoint | `make synth` |
+| Layout, every unit at its `make pnr` size: routed, no router DRC, setup slack at WC and hold slack at BC | all routed, 0 violations, at least 0 | not met: `slx_core` is 74,156 cells at W = 64, `slx_regs` stopped in detailed routing, the other units not run (see the known issues) | `make pnr` |
+| Gate-level `slx_top` W = 128 from X (RTL before the key unit): control outputs known, one XGCD job | known, job passes | not met: known through reset, then `m_axi_awvalid_o` X about 50 cycles after the doorbell | `make pnr` |
 | Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 99.84% (625 of 626) | `make faults` |
 | Same at W = 64 | at least 99% | 98.66% (295 of 299), missed | `make faults` |
 
