@@ -85,7 +85,7 @@ test-top:
 FORMAL_PROOFS := shift zero bezout termination ct
 
 formal: results-clear
-	@for proof in $(FORMAL_PROOFS); do $(RUN) formal_$$proof scripts/formal.sh $$proof; done
+	@for proof in $(FORMAL_PROOFS); do JOBS=$(JOBS) $(RUN) formal_$$proof scripts/formal.sh $$proof; done
 	@scripts/summary.sh
 
 mutants:

@@ -10,16 +10,16 @@
 # free in each copy.
 # The proof thus covers control timing for any data and leaves the arithmetic
 # to the Bezout and termination proofs.
-# Bounded, depth 100: a job is taken by step 16, and a constant-time job at
-# W = 8 takes 75 cycles from take to result in the core testbench, plus at
-# most 3 for a slower stage, so the first result falls before step 100.
+# Bounded, depth 104. JobInDepth asserts that the first result has come by
+# step 103 for every input, so the depth spans a whole job, from reset
+# through the stage sweep, take, load, 14 updates, passes and check.
 [tasks]
 valid
 errors
 
 [options]
 mode bmc
-depth 100
+depth 104
 
 [engines]
 abc bmc3

@@ -149,7 +149,28 @@ module slx_fv_ct
     end
   end
 
-  // Cover of a whole job, so the depth is known to reach the result.
+  // The first result falls inside the proof depth for every input, so the
+  // bounded proof spans a whole job.
+  localparam int unsigned LastStep = 102;
+  logic [6:0] step_q;
+  logic done_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+      done_seen_q <= 1'b0;
+    end else begin
+      if (step_q != '1) step_q <= step_q + 1'b1;
+      if (res_done_valid[0]) done_seen_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && 32'(step_q) == LastStep) begin
+      JobInDepth : assert (done_seen_q);
+    end
+  end
+
   always_comb if (rst_ni) JobDone : cover (res_done_valid[0]);
 
 endmodule

@@ -127,6 +127,56 @@ module slx_fv_loop
 `endif
   end
 
+  // SELECTS OF AN OP
+  // The selects that slx_ctl registers with each op under INIT and ITER.
+  logic [AbLines-1:0] op_sel_a, op_sel_b;
+  logic [BzLines-1:0] op_sel_u, op_sel_y;
+
+  always_comb begin
+    op_sel_a = '0;
+    op_sel_b = '0;
+    op_sel_u = '0;
+    op_sel_y = '0;
+    if (u_ctl.op_q[OpInit]) begin
+      op_sel_a[AbLoad] = 1'b1;
+      op_sel_b[AbLoad] = 1'b1;
+      op_sel_u[BzInit] = 1'b1;
+      op_sel_y[BzInit] = 1'b1;
+    end else if (u_ctl.op_q[OpHold]) begin
+      op_sel_a[AbHold] = 1'b1;
+      op_sel_b[AbHold] = 1'b1;
+      op_sel_u[BzHold] = 1'b1;
+      op_sel_y[BzHold] = 1'b1;
+    end
+    for (int line = 1; line <= 22; line++) begin
+      int ab_line;
+      ab_line = (line >= BzDiff) ? AbDiff : (line >= BzSum) ? AbSum :
+          (line >= BzShift3) ? AbShift1 + 2 : (line >= BzShift2) ? AbShift1 + 1 : AbShift1;
+      if (u_ctl.op_q[OpSideA+line]) begin
+        op_sel_a[ab_line] = 1'b1;
+        op_sel_b[AbHold] = 1'b1;
+        op_sel_u[line] = 1'b1;
+        op_sel_y[BzHold] = 1'b1;
+      end
+      if (u_ctl.op_q[OpSideB+line]) begin
+        op_sel_a[AbHold] = 1'b1;
+        op_sel_b[ab_line] = 1'b1;
+        op_sel_u[BzHold] = 1'b1;
+        op_sel_y[line] = 1'b1;
+      end
+    end
+  end
+
+  logic tables;
+
+  always_comb begin
+    tables = 1'b1;
+    for (int ki = 0; ki < 8; ki++) begin
+      tables = tables && u_ctl.kb0_q[ki] == 6'(b0_q[5:0] * 6'(ki - 3)) &&
+          u_ctl.neg_vb0_q[ki] == 3'(-(b0_q[2:0] * 3'(ki)));
+    end
+  end
+
   // PROPERTIES
   // The constant registers hold the job's operands once the load is done,
   // which ties the free state of an induction step to the operands.
@@ -135,6 +185,88 @@ module slx_fv_loop
       ConstantsLoaded : assert (u_red.a0_q == 64'(a0_q) && u_red.b0_q == 64'(b0_q) &&
                                 u_red.a3_q == 64'(a0_q) * 64'd3 &&
                                 u_red.b3_q == 64'(b0_q) * 64'd3);
+    end
+  end
+
+  // Run invariants, which make the Bezout run proof one-step inductive. The
+  // selects are exactly the function of the op in flight that slx_ctl
+  // computes, the tables follow b0, and the run window follows the phases.
+  always_comb begin
+    if (rst_ni) begin
+      PhaseKnown : assert (phase_q != 2'd3);
+      if (phase_q != PH_ITER) begin
+        NoRunBeforeIter : assert (!u_red.u_fv_props.active_q);
+      end
+      if (phase_q == PH_LOAD) begin
+        ClearAfterReset : assert (u_ctl.op_q[OpHold] &&
+                                  u_red.sel_a_i[0] == AbLines'(1) << AbClear &&
+                                  u_red.sel_u_i[0] == BzLines'(1) << BzClear);
+      end
+      if (phase_q == PH_INIT) begin
+        HoldBeforeInit : assert (u_ctl.op_q[OpHold]);
+      end
+      if (phase_q == PH_ITER) begin
+        TablesFollowB0 : assert (tables);
+        LoadOpensRun : assert (u_red.u_fv_props.active_q != u_ctl.op_q[OpInit]);
+      end
+      if (phase_q != PH_LOAD) begin
+        SelectsFollowOp : assert (u_red.sel_a_i[0] == op_sel_a && u_red.sel_b_i[0] == op_sel_b &&
+                                  u_red.sel_u_i[0] == op_sel_u && u_red.sel_y_i[0] == op_sel_y);
+      end
+    end
+  end
+
+  // AFTER THE ZERO
+  // Once slx_ctl has seen the zero, it issues only holds and the values stay,
+  // so whatever holds at that point holds on every later cycle. The whole-run
+  // proof checks that the zero is seen within the bound.
+  localparam int unsigned Settle = W + (W >> 1) + (W >> 2) + ZeroLag;
+  logic seen_q, hold_q;
+  logic signed [2*W+7:0] a_q, b_q, u_q, y_q, m_q, n_q;
+  logic sel_hold;
+
+  assign sel_hold = u_red.sel_a_i[0] == AbLines'(1) << AbHold &&
+      u_red.sel_b_i[0] == AbLines'(1) << AbHold && u_red.sel_u_i[0] == BzLines'(1) << BzHold &&
+      u_red.sel_y_i[0] == BzLines'(1) << BzHold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q <= 1'b0;
+      hold_q <= 1'b0;
+    end else begin
+      seen_q <= phase_q == PH_ITER && u_ctl.zero_seen_q;
+      hold_q <= sel_hold;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    a_q <= u_red.u_fv_props.a;
+    b_q <= u_red.u_fv_props.b;
+    u_q <= u_red.u_fv_props.u;
+    y_q <= u_red.u_fv_props.y;
+    m_q <= u_red.u_fv_props.m;
+    n_q <= u_red.u_fv_props.n;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+`ifdef SLX_FV_AFTER
+      if (seen_q) begin
+        ZeroSeenStays : assert (u_ctl.zero_seen_q);
+        OnlyHoldsAfterZero : assert (sel_hold);
+      end
+      if (hold_q && u_red.u_fv_props.active_q) begin
+        HoldKeepsValues : assert (u_red.u_fv_props.a == a_q && u_red.u_fv_props.b == b_q &&
+                                  u_red.u_fv_props.u == u_q && u_red.u_fv_props.y == y_q &&
+                                  (!u_red.u_fv_props.CheckMN ||
+                                   (u_red.u_fv_props.m == m_q && u_red.u_fv_props.n == n_q)));
+      end
+`endif
+`ifdef SLX_FV_SETTLE
+      if (u_red.u_fv_props.active_q && 32'(u_red.u_fv_props.cycles_q) >= Settle) begin
+        ZeroSeenInTime : assert (u_ctl.zero_seen_q);
+      end
+`endif
     end
   end
 

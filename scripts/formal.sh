@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Runs every SymbiYosys task in formal/ and fails unless each one ends in PASS.
-# Usage: formal.sh [NAME ...]
+# Usage: formal.sh [NAME ...], with JOBS solver processes at a time (default 2)
 set -u
 out=build/formal
 mkdir -p "$out"
@@ -16,7 +16,7 @@ passed=0
 failed=0
 for name in "${names[@]}"; do
   start=$(date +%s)
-  (cd formal && sby -f --prefix "../$out/$name" "$name.sby") >"$out/$name.log" 2>&1
+  (cd formal && sby -f -j "${JOBS:-2}" --prefix "../$out/$name" "$name.sby") >"$out/$name.log" 2>&1
   # every task of the file must end in PASS
   status=$(awk '/ DONE \(/ {sub(/.*DONE \(/, ""); sub(/[,)].*/, ""); print}' "$out/$name.log" | sort -u | paste -sd/)
   printf '%-28s %-8s %4d s\n' "$name" "${status:-ERROR}" "$(($(date +%s) - start))"
