@@ -82,7 +82,7 @@ test-top:
 	@scripts/top_tests.sh 1
 
 # PROOFS AND MUTANTS
-FORMAL_PROOFS := shift zero bezout termination ct
+FORMAL_PROOFS := shift zero algebra bezout termination ct
 
 formal: results-clear
 	@for proof in $(FORMAL_PROOFS); do JOBS=$(JOBS) $(RUN) formal_$$proof scripts/formal.sh $$proof; done
