@@ -17,8 +17,10 @@ failed=0
 for name in "${names[@]}"; do
   start=$(date +%s)
   (cd formal && sby -f -j "${JOBS:-2}" --prefix "../$out/$name" "$name.sby") >"$out/$name.log" 2>&1
-  # every task of the file must end in PASS
+  rc=$?
+  # every task of the file must end in PASS, and sby must exit cleanly
   status=$(awk '/ DONE \(/ {sub(/.*DONE \(/, ""); sub(/[,)].*/, ""); print}' "$out/$name.log" | sort -u | paste -sd/)
+  [ "$rc" -eq 0 ] || status="${status:-ERROR} rc=$rc"
   printf '%-28s %-8s %4d s\n' "$name" "${status:-ERROR}" "$(($(date +%s) - start))"
   if [ "$status" = PASS ]; then
     passed=$((passed + 1))
