@@ -98,12 +98,11 @@ module slx_fv_ct
   end
 
   // ASSUMPTIONS
-  localparam logic [3:0] PostCheck = 4'd8;  // SQ_POST_CHECK of slx_seq
   logic first_q = 1'b1;
   logic [1:0] post_check, zero_now;
 
-  assign post_check[0] = 4'(gen_copy[0].u_core.u_seq.state_q) == PostCheck;
-  assign post_check[1] = 4'(gen_copy[1].u_core.u_seq.state_q) == PostCheck;
+  assign post_check[0] = gen_copy[0].u_core.u_seq.u_fv_tap.post_check_i;
+  assign post_check[1] = gen_copy[1].u_core.u_seq.u_fv_tap.post_check_i;
   assign zero_now[0] = gen_copy[0].u_core.zero_a || gen_copy[0].u_core.zero_b;
   assign zero_now[1] = gen_copy[1].u_core.zero_a || gen_copy[1].u_core.zero_b;
 
@@ -174,3 +173,12 @@ module slx_fv_ct
   always_comb if (rst_ni) JobDone : cover (res_done_valid[0]);
 
 endmodule
+
+// The post-check state is named inside slx_seq, so a state added there
+// cannot shift it.
+module slx_fv_seq_tap (
+    input logic post_check_i
+);
+endmodule
+
+bind slx_seq slx_fv_seq_tap u_fv_tap (.post_check_i(state_q == SQ_POST_CHECK));
