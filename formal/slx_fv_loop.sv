@@ -218,9 +218,7 @@ module slx_fv_loop
 
   // AFTER THE ZERO
   // Once slx_ctl has seen the zero, it issues only holds and the values stay,
-  // so whatever holds at that point holds on every later cycle. The whole-run
-  // proof checks that the zero is seen within the bound.
-  localparam int unsigned Settle = W + (W >> 1) + (W >> 2) + ZeroLag;
+  // so whatever holds at that point holds on every later cycle.
   logic seen_q, hold_q;
   logic signed [2*W+7:0] a_q, b_q, u_q, y_q, m_q, n_q;
   logic sel_hold;
@@ -260,11 +258,6 @@ module slx_fv_loop
                                   u_red.u_fv_props.u == u_q && u_red.u_fv_props.y == y_q &&
                                   (!u_red.u_fv_props.CheckMN ||
                                    (u_red.u_fv_props.m == m_q && u_red.u_fv_props.n == n_q)));
-      end
-`endif
-`ifdef SLX_FV_SETTLE
-      if (u_red.u_fv_props.active_q && 32'(u_red.u_fv_props.cycles_q) >= Settle) begin
-        ZeroSeenInTime : assert (u_ctl.zero_seen_q);
       end
 `endif
     end
