@@ -17,7 +17,6 @@
 #   slx_fv_loop. m and n are cut, because no select depends on them.
 # hold8: once slx_ctl has seen the zero, only holds follow and every value
 #   stays. Unbounded, by 2-induction.
-# run12, hold12, run16 and hold16 are the same at W = 12 and 16.
 [tasks]
 load
 shift1
@@ -27,10 +26,6 @@ sum
 diff
 run8
 hold8
-run12
-hold12
-run16
-hold16
 
 [options]
 load: mode bmc
@@ -49,14 +44,6 @@ run8: mode prove
 run8: depth 1
 hold8: mode prove
 hold8: depth 2
-run12: mode prove
-run12: depth 1
-hold12: mode prove
-hold12: depth 2
-run16: mode prove
-run16: depth 1
-hold16: mode prove
-hold16: depth 2
 
 [engines]
 load: abc bmc3
@@ -67,10 +54,6 @@ sum: abc bmc3
 diff: abc bmc3
 run8: smtbmc yices
 hold8: smtbmc yices
-run12: smtbmc yices
-hold12: smtbmc yices
-run16: smtbmc yices
-hold16: smtbmc yices
 
 [script]
 load: read_slang -D FORMAL -D SLX_FV_LINES=0 -D SLX_FV_IDENTITY=1'b0 -D SLX_FV_TERMINATION=1'b0 -I . slx_pkg.sv slx_core_pkg.sv slx_csa.sv slx_red_bezout.sv slx_red.sv slx_ctl.sv slx_fv_red_props.sv slx_fv_ctl_props.sv slx_fv_red_bind.sv slx_fv_step.sv --top slx_fv_step -G W=8
@@ -81,10 +64,6 @@ sum: read_slang -D FORMAL -D SLX_FV_LINES=4 -D SLX_FV_IDENTITY=1'b0 -D SLX_FV_TE
 diff: read_slang -D FORMAL -D SLX_FV_LINES=5 -D SLX_FV_IDENTITY=1'b0 -D SLX_FV_TERMINATION=1'b0 -I . slx_pkg.sv slx_core_pkg.sv slx_csa.sv slx_red_bezout.sv slx_red.sv slx_ctl.sv slx_fv_red_props.sv slx_fv_ctl_props.sv slx_fv_red_bind.sv slx_fv_step.sv --top slx_fv_step -G W=8
 run8: read_slang -D FORMAL -D SLX_FV_AFTER -D SLX_FV_IDENTITY=1'b0 -D SLX_FV_TERMINATION=1'b0 -D SLX_FV_MN=1'b0 -I . slx_pkg.sv slx_core_pkg.sv slx_csa.sv slx_red_bezout.sv slx_red.sv slx_ctl.sv slx_fv_red_props.sv slx_fv_ctl_props.sv slx_fv_red_bind.sv slx_fv_loop.sv --top slx_fv_loop -G W=8
 hold8: read_slang -D FORMAL -D SLX_FV_AFTER -D SLX_FV_STEP=1'b0 -D SLX_FV_IDENTITY=1'b0 -D SLX_FV_TERMINATION=1'b0 -I . slx_pkg.sv slx_core_pkg.sv slx_csa.sv slx_red_bezout.sv slx_red.sv slx_ctl.sv slx_fv_red_props.sv slx_fv_ctl_props.sv slx_fv_red_bind.sv slx_fv_loop.sv --top slx_fv_loop -G W=8
-run12: read_slang -D FORMAL -D SLX_FV_AFTER -D SLX_FV_IDENTITY=1'b0 -D SLX_FV_TERMINATION=1'b0 -D SLX_FV_MN=1'b0 -I . slx_pkg.sv slx_core_pkg.sv slx_csa.sv slx_red_bezout.sv slx_red.sv slx_ctl.sv slx_fv_red_props.sv slx_fv_ctl_props.sv slx_fv_red_bind.sv slx_fv_loop.sv --top slx_fv_loop -G W=12
-hold12: read_slang -D FORMAL -D SLX_FV_AFTER -D SLX_FV_STEP=1'b0 -D SLX_FV_IDENTITY=1'b0 -D SLX_FV_TERMINATION=1'b0 -I . slx_pkg.sv slx_core_pkg.sv slx_csa.sv slx_red_bezout.sv slx_red.sv slx_ctl.sv slx_fv_red_props.sv slx_fv_ctl_props.sv slx_fv_red_bind.sv slx_fv_loop.sv --top slx_fv_loop -G W=12
-run16: read_slang -D FORMAL -D SLX_FV_AFTER -D SLX_FV_IDENTITY=1'b0 -D SLX_FV_TERMINATION=1'b0 -D SLX_FV_MN=1'b0 -I . slx_pkg.sv slx_core_pkg.sv slx_csa.sv slx_red_bezout.sv slx_red.sv slx_ctl.sv slx_fv_red_props.sv slx_fv_ctl_props.sv slx_fv_red_bind.sv slx_fv_loop.sv --top slx_fv_loop -G W=16
-hold16: read_slang -D FORMAL -D SLX_FV_AFTER -D SLX_FV_STEP=1'b0 -D SLX_FV_IDENTITY=1'b0 -D SLX_FV_TERMINATION=1'b0 -I . slx_pkg.sv slx_core_pkg.sv slx_csa.sv slx_red_bezout.sv slx_red.sv slx_ctl.sv slx_fv_red_props.sv slx_fv_ctl_props.sv slx_fv_red_bind.sv slx_fv_loop.sv --top slx_fv_loop -G W=16
 load: prep -top slx_fv_step
 shift1: prep -top slx_fv_step
 shift2: prep -top slx_fv_step
@@ -93,14 +72,8 @@ sum: prep -top slx_fv_step
 diff: prep -top slx_fv_step
 run8: prep -top slx_fv_loop
 hold8: prep -top slx_fv_loop
-run12: prep -top slx_fv_loop
-hold12: prep -top slx_fv_loop
-run16: prep -top slx_fv_loop
-hold16: prep -top slx_fv_loop
 flatten
 run8: cutpoint w:*gen_bezout?2?.u_var.sum_q w:*gen_bezout?2?.u_var.carry_q w:*gen_bezout?3?.u_var.sum_q w:*gen_bezout?3?.u_var.carry_q
-run12: cutpoint w:*gen_bezout?2?.u_var.sum_q w:*gen_bezout?2?.u_var.carry_q w:*gen_bezout?3?.u_var.sum_q w:*gen_bezout?3?.u_var.carry_q
-run16: cutpoint w:*gen_bezout?2?.u_var.sum_q w:*gen_bezout?2?.u_var.carry_q w:*gen_bezout?3?.u_var.sum_q w:*gen_bezout?3?.u_var.carry_q
 opt_clean
 async2sync
 

@@ -3,15 +3,15 @@
 # latency of 1 to 4 cycles) on free operands, powers and swaps, and their
 # takes, results and releases fall in the same cycles. Task
 # valid has operands that pass staging. Task errors also lets either copy's
-# staging report ZERO_OPERAND or RANGE_ERROR. The checker verdicts are cut
-# points that pass, as they do without an upset. The zero flags of slx_red
-# are cut points constrained only by the termination proof's result (zero
-# seen by the check after the run), and the CPA's sign and unit flags are
-# free in each copy.
+# staging report ZERO_OPERAND or RANGE_ERROR. The checker verdicts (Bezout,
+# inverse and result port) are cut points that pass, as they do without an
+# upset. The zero flags of slx_red are cut points constrained only by the
+# termination proof's result (zero seen by the check after the run), and the
+# CPA's sign and unit flags are free in each copy.
 # The proof thus covers control timing for any data and leaves the arithmetic
 # to the Bezout and termination proofs.
 # Bounded, depth 104. JobInDepth asserts that the first result has come by
-# step 103 for every input, so the depth spans a whole job, from reset
+# step 102 for every input, so the depth spans a whole job, from reset
 # through the stage sweep, take, load, 14 updates, passes and check.
 [tasks]
 valid
@@ -29,7 +29,7 @@ valid: read_slang -D FORMAL -D SLX_NO_ASSERT -I . slx_pkg.sv slx_core_pkg.sv slx
 errors: read_slang -D FORMAL -D SLX_NO_ASSERT -D SLX_FV_CT_ERRORS -I . slx_pkg.sv slx_core_pkg.sv slx_csa.sv slx_red_bezout.sv slx_bound_check.sv slx_red.sv slx_ctl.sv slx_fifo.sv slx_cpa_lane.sv slx_cpa.sv slx_chk.sv slx_seq.sv slx_core.sv slx_fv_ct.sv --top slx_fv_ct -G W=8
 prep -top slx_fv_ct
 flatten
-cutpoint w:*u_chk.ok_q w:*u_chk.inverse_ok_q w:*u_red.zero_q w:*u_core.cpa_sign_a w:*u_core.cpa_sign_b w:*u_core.cpa_unit
+cutpoint w:*u_chk.ok_q w:*u_chk.inverse_ok_q w:*u_chk.port_ok_q w:*u_red.zero_q w:*u_core.cpa_sign_a w:*u_core.cpa_sign_b w:*u_core.cpa_unit
 opt_clean
 async2sync
 

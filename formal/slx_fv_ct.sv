@@ -77,6 +77,7 @@ module slx_fv_ct
         .rst_ni          (rst_ni),
         .clear_done_o    (),
         .busy_o          (busy[c]),
+        .secret_o        (),
         .abort_i         ('0),
         .job_valid_i     (1'b1),
         .job_i           (staged),
@@ -128,6 +129,7 @@ module slx_fv_ct
     // Checker verdicts are cut from their arithmetic and pass, as they do
     // without an upset, so a rerun can only come from the control.
     assume (gen_copy[0].u_core.chk_check_ok && gen_copy[1].u_core.chk_check_ok);
+    assume (gen_copy[0].u_core.chk_port_ok && gen_copy[1].u_core.chk_port_ok);
     assume (gen_copy[0].u_core.chk_inverse_ok && gen_copy[1].u_core.chk_inverse_ok);
     // The zero flags are cut as well. Each copy has seen the zero by the
     // check after the run, as the termination proof gives.

@@ -60,6 +60,7 @@ module slx_fv_loop
   ) u_red (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .zeroize_end_i  (1'b0),
       .sel_a_i        (sel_a),
       .sel_b_i        (sel_b),
       .sel_u_i        (sel_u),
@@ -90,6 +91,7 @@ module slx_fv_loop
   ) u_ctl (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .zeroize_end_i(1'b0),
       .cmd_i        (cmd),
       .bitlen_a_i   (bit_length(a0_q)),
       .bitlen_b_i   (bit_length(b0_q)),

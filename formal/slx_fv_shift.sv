@@ -30,6 +30,7 @@ module slx_fv_shift
   ) u_red (
       .clk_i          (clk_i),
       .rst_ni         (1'b1),
+      .zeroize_end_i  (1'b0),
       .sel_a_i        (sel_ab),
       .sel_b_i        (sel_ab),
       .sel_u_i        (sel_bz),

@@ -32,6 +32,7 @@ module slx_fv_step
   ) u_red (
       .clk_i          (clk_i),
       .rst_ni         (1'b1),
+      .zeroize_end_i  (1'b0),
       .sel_a_i        ({NS{sel_a}}),
       .sel_b_i        ({NS{sel_b}}),
       .sel_u_i        ({NS{sel_u}}),

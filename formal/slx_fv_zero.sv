@@ -27,6 +27,7 @@ module slx_fv_zero
   ) u_red (
       .clk_i          (clk_i),
       .rst_ni         (1'b1),
+      .zeroize_end_i  (1'b0),
       .sel_a_i        ({NS{sel_i[0]}}),
       .sel_b_i        ({NS{sel_i[1]}}),
       .sel_u_i        (sel_bz),
