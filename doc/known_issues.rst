@@ -70,24 +70,36 @@ Failing checks
 Proofs not closed
 -----------------
 
-``make formal`` runs five proof files. It is not part of ``make ci`` because
-the Bezout and constant-time proofs take from ten minutes to over an hour
-each. The carry-save shift and zero-detect lemmas (W = 8, 12, 16) and the
-termination proof (zero within N_ct(8) = 14 updates, bounded at depth 20)
-pass on the current RTL.
+``make formal`` runs six proof files, listed with their depths and times in
+the test plan. It is not part of ``make ci`` because the constant-time proof
+takes about 40 minutes per task and the Bezout run proof about 16
+minutes. The shift, zero-detect and algebra proofs take under half a minute
+each and could join ``make ci``.
 
-- The Bezout invariants are proved one update at a time at W = 8: every
-  update rule of ``slx_red`` keeps both identities from any state within the
-  stated bounds, and the start state holds them (six step tasks, depth 2,
-  passing on the current RTL). The whole-run task that
-  proves the control always picks an exact update (``bezout`` run8, abc pdr)
-  was stopped undecided after 30 minutes, and the exact division of m and n is
-  argued from the identity, not proved. W = 16 was not run.
-- The constant-time miter (two cores, different operands, equal cycle count,
-  depth 100) was not proved. Its first runs failed on a harness assumption,
-  and the corrected harness has not been run.
+- The Bezout identities are not asserted in a proof that closes. They follow
+  from the start state, the step tasks, the run proof and the algebra proof by
+  a ring-algebra step that no solver checked. Asserting them on every cycle
+  did not close: 3-induction with the identities among the run invariants
+  (smtbmc yices, W = 8) was stopped undecided after 6 minutes, a bounded run
+  of 22 steps with them (abc bmc3, one of eight cases) did not finish its
+  sixth step in 3 minutes, and the one-step algebra at W = 8 alone was
+  stopped undecided after 4 to 6 minutes (yices and bitwuzla). The products of
+  free a0 and b0 make these hard for the solvers.
+- The Bezout step, run and hold proofs run at W = 8 only. The run proof at
+  W = 12 was stopped undecided after 14 minutes and at W = 16 after 4
+  minutes, both on the RTL before core zeroization, to free the machine for
+  the other proofs.
+- Termination is bounded (depth 20) and only at W = 8. The constant-time
+  proof is bounded at depth 104 and only at W = 8, and it takes the
+  arithmetic flags from the other proofs rather than from the datapath. It
+  does not cover secret jobs (with their zeroization) or a result slot or
+  handshake that is not ready.
 - The ring and completion proofs with two contexts (exactly-once in-order
   completion, abort within a bound) are not written.
+- After core zeroization reached the core, shift, zero, algebra and the
+  Bezout step tasks were rerun and pass. The Bezout run and hold tasks, termination and the constant-time
+  proof were still running, so their results in the test plan come from the
+  RTL before that change.
 
 Timing and layout
 -----------------

@@ -98,6 +98,67 @@ every W = 8 pair through ``slx_red`` and ``slx_ctl`` with the proof
 properties bound in as concurrent assertions. The ring, DMA, completion,
 staging and FIFO units have their own testbenches under ``dv/unit``.
 
+Proofs
+------
+
+``make formal`` runs the SymbiYosys proofs in ``formal/``, one file at a time
+with ``scripts/formal.sh NAME``. A file passes only when every task in it ends
+in PASS and SymbiYosys exits cleanly. A bounded proof covers every trace from
+reset up to its depth, and an unbounded one covers every cycle. The reduction
+proofs drive ``slx_red`` and ``slx_ctl`` through a load and a fast-mode run of
+free operands (a0 nonzero, b0 odd). Times are wall-clock times for the whole
+file on a shared, heavily loaded machine, with ``JOBS=1`` (two for ``ct``).
+
+==========================  ============================================  ==============  ===========  ============  =========
+Proof and tasks             Property                                      Engine          Depth        Time          Result
+==========================  ============================================  ==============  ===========  ============  =========
+shift (W = 8, 12, 16)       Carry-save shift by 1 to 3 equals the         smtbmc yices    2, complete  24 s          PASS
+                            arithmetic shift
+zero (W = 8, 12, 16)        Carry-free zero flag equals value = 0         smtbmc yices    2, complete  20 s          PASS
+algebra                     Exact division of a and u + k*b0 gives exact  smtbmc yices    1, complete  2 s           PASS
+                            division of m - k*a0, at every W
+bezout load to diff         INIT gives the start state, and an exact      abc bmc3        2, complete  17 min        PASS
+                            update rule gives that rule's values within
+                            the bounds (W = 8)
+bezout run8                 Every select is an exact update rule for a,   smtbmc yices,   unbounded    16 min        PASS
+                            b, u and y, the state takes it, and the       1-induction
+                            bounds and normal form hold (W = 8)
+bezout hold8                After the zero only holds follow and every    smtbmc yices,   unbounded    under 1 min   PASS
+                            value stays (W = 8)                           2-induction
+termination case0 to case7  a or b is zero within N_ct(8) = 14 updates,   abc bmc3        20           4 to 6 min    PASS
+                            with no hold before it (W = 8)                                             per case
+ct valid, errors            Two cores in constant-time mode on different  abc bmc3        104          39 and 43     PASS
+                            operands take, finish and release in the                                   min
+                            same cycles, and the first result comes by
+                            step 102 (W = 8)
+==========================  ============================================  ==============  ===========  ============  =========
+
+The run proof is made inductive by run invariants in ``slx_fv_loop``. The
+constant registers hold the operands, the select registers are exactly the
+function of the op in flight that ``slx_ctl`` computes, the k tables follow
+b0, and the run window follows the load. With these, a state that meets the
+bounds and holds an exact rule leads to a state that does again.
+
+The Bezout identities follow by induction over the run. The load gives the
+start state, each cycle applies an exact rule to a, b, u and y (run8), the
+matching division of m and n is exact (algebra), and the state then holds
+that rule's values (step tasks). An exact rule adds k*b0*a0 - k*a0*b0 = 0 to
+u*a0 + m*b0 and divides both sides by the same power of two. This last step
+is ring algebra and was not given to a solver. The identities are also
+checked on every cycle of all W = 8 pairs in simulation (``unit_red_loop``).
+
+The constant-time proof leaves the arithmetic to the proofs above:
+
+- The checker verdicts (Bezout, inverse and result port) pass.
+- The zero flags of ``slx_red`` are free, except that the zero has been seen
+  by the post check. The termination proof gives this for declared width 8
+  only, and the exhaustive W = 8 vector runs give it for narrower widths.
+- The CPA sign and unit flags are free in each copy.
+- Both copies share the opcode, the declared width and the stage latency,
+  and differ in operands, common power, swap and, in the errors task, operand
+  status. Jobs are not secret, and the result slot and result handshake are
+  always ready.
+
 Planned tests
 -------------
 
