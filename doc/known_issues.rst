@@ -72,7 +72,7 @@ Proofs not closed
 
 ``make formal`` runs six proof files, listed with their depths and times in
 the test plan. It is not part of ``make ci`` because the constant-time proof
-takes about 40 minutes per task and the Bezout run proof about 16
+takes about 45 minutes per task and the Bezout run proof about 20
 minutes. The shift, zero-detect and algebra proofs take under half a minute
 each and could join ``make ci``.
 
@@ -96,11 +96,6 @@ each and could join ``make ci``.
   handshake that is not ready.
 - The ring and completion proofs with two contexts (exactly-once in-order
   completion, abort within a bound) are not written.
-- After core zeroization reached the core, shift, zero, algebra and the
-  Bezout step tasks were rerun and pass. The Bezout run and hold tasks, termination and the constant-time
-  proof were still running, so their results in the test plan come from the
-  RTL before that change.
-
 Timing and layout
 -----------------
 

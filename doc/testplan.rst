@@ -106,8 +106,8 @@ with ``scripts/formal.sh NAME``. A file passes only when every task in it ends
 in PASS and SymbiYosys exits cleanly. A bounded proof covers every trace from
 reset up to its depth, and an unbounded one covers every cycle. The reduction
 proofs drive ``slx_red`` and ``slx_ctl`` through a load and a fast-mode run of
-free operands (a0 nonzero, b0 odd). Times are wall-clock times for the whole
-file on a shared, heavily loaded machine, with ``JOBS=1`` (two for ``ct``).
+free operands (a0 nonzero, b0 odd). Times are wall-clock times on a shared,
+heavily loaded machine, with ``JOBS=1`` (two for ``ct``).
 
 ==========================  ============================================  ==============  ===========  ============  =========
 Proof and tasks             Property                                      Engine          Depth        Time          Result
@@ -120,14 +120,14 @@ algebra                     Exact division of a and u + k*b0 gives exact  smtbmc
 bezout load to diff         INIT gives the start state, and an exact      abc bmc3        2, complete  17 min        PASS
                             update rule gives that rule's values within
                             the bounds (W = 8)
-bezout run8                 Every select is an exact update rule for a,   smtbmc yices,   unbounded    16 min        PASS
+bezout run8                 Every select is an exact update rule for a,   smtbmc yices,   unbounded    21 min        PASS
                             b, u and y, the state takes it, and the       1-induction
                             bounds and normal form hold (W = 8)
 bezout hold8                After the zero only holds follow and every    smtbmc yices,   unbounded    under 1 min   PASS
                             value stays (W = 8)                           2-induction
-termination case0 to case7  a or b is zero within N_ct(8) = 14 updates,   abc bmc3        20           4 to 6 min    PASS
+termination case0 to case7  a or b is zero within N_ct(8) = 14 updates,   abc bmc3        20           2 to 5 min    PASS
                             with no hold before it (W = 8)                                             per case
-ct valid, errors            Two cores in constant-time mode on different  abc bmc3        104          39 and 43     PASS
+ct valid, errors            Two cores in constant-time mode on different  abc bmc3        104          43 and 44     PASS
                             operands take, finish and release in the                                   min
                             same cycles, and the first result comes by
                             step 102 (W = 8)
