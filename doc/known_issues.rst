@@ -8,17 +8,6 @@ as ``check:NAME``, and the test summary reports it without failing the run.
 Features not built
 ------------------
 
-- The key unit (``slx_key``) is not built. The key port is present and idle,
-  and ``slx_ring`` completes every secret descriptor with KEY_ERROR. The key
-  port rules of the interface specification (request IDs, timeout, one result
-  packet per request), the zeroization of the staging and result slots and
-  design review rows 3, 6 (secret part), 11, 12 and 14 are untested. The
-  core's own zeroization is built and runs in the core tests with secret
-  job tokens.
-- Debug halt, step and state readout are not built. The debug window answers
-  SLVERR unless debug is permitted and otherwise reads zero. The permission
-  does not yet include the "no secret job on the selected core" term. Design
-  review row 7 is untested.
 - ``make coverage`` does not exist, so line, branch and cover-point figures
   are not measured.
 
@@ -66,6 +55,16 @@ Failing checks
     the SAT strategy was stopped after ten minutes).
   - m30 (``slx_red``, reset value of the zero flag) is overwritten on the
     first clock. Not proved at the ``slx_red`` level.
+
+- ``check:top_debug_secret_c1_w64`` (and ``_c2_w64`` with two cores) fails
+  because the top-level testbench still ties the key port off. The test's
+  secret job sends its key request, which the testbench reports as an
+  error, gets no key words and ends with KEY_ERROR after KEY_TIMEOUT, and
+  the scoreboard does not expect the secret flag in its record. The debug
+  checks of the test pass on the current RTL: no core refuses and no key
+  request is sent while every core is halted, and the core that holds the
+  job refuses once the cores are released. With a key manager model the
+  job is to be served and expected as DONE.
 
 Proofs not closed
 -----------------
@@ -141,6 +140,28 @@ Weaknesses and open points
 - The port fold adds a path from the address register of the CPA through the
   weight rotation to the port residue registers. ``make synth`` has not been
   rerun since, so its timing at 575 MHz is not measured.
+- The debug halt adds three flops to ``slx_ctl`` (the update-aligned zero
+  flag) and a mux level on the path from the zero flag to the next select.
+  An upset of these flops in the cycle that the zero is reached changes
+  the number of lag updates, which gives a different but valid Bezout pair
+  that the checker does not report. The termination and zero-detect proofs
+  pass with them (``scripts/formal.sh termination zero``), but ``make
+  faults`` and ``make synth`` have not been rerun. The debug readout
+  (``slx_dbg``) alone at W = 1,024 synthesizes to 10,346 cells with a worst
+  slack of +622 ps before placement (``syn/synth.sh slx_dbg rtl/common.f
+  rtl/core.f W=1024``). The load it adds to the state flops inside
+  ``slx_core`` has not been timed.
+- An operand word that the key manager presents for a request the engine has
+  already ended (by timeout, abort or a framing error) can still be waiting
+  on ``key_in_valid_i`` when the result packet goes out and the ID returns to
+  the free IDs. If the engine then issues a new request with that ID before it
+  takes the word, the word is taken as the first word of the new request.
+  The interface specification does not say how the engine tells such a
+  word apart, and no top test presents one, because the key manager model
+  takes no request while such a word is on the stream.
+- The zeroization of the staging and result slots after a secret job is not
+  observed directly by any top test. The core's own zeroization runs in the
+  core tests with secret job tokens.
 
 - The constant-time bound N_ct(w) = floor(1.75*w) is met exactly by the worst
   case at several small widths (w = 3, 4, 5, 6, 7, 9, 10, 11), so it has no
@@ -152,5 +173,22 @@ Weaknesses and open points
   before that arbiter moved into the shared round-robin picker. Its line is
   gone and the row left the table. The default index is read only when no
   request is found, so the fault is believed equivalent, but no proof was run.
+- The top-level tests pass with ``+verilator+seed+1``, as ``make test`` runs
+  them, but with seeds 2, 3, 6 and 7 even ``smoke`` fails in the first cycle
+  after time zero (the testbench's ready check, or an assertion such as
+  ``slx_dma`` ValidsLowAfterReset). The cause has not been found, and the
+  random initial state is therefore tried with one seed only.
+- ``slx_ring`` checks ``core_halted_i`` when it picks a core. A halt that is
+  set in the one cycle between the pick and the staging handshake still
+  lets that secret job be staged on the halted core.
+- A key word that arrives in the same cycle as its request's handshake is
+  dropped, because the request opens at the end of that cycle. The key
+  manager must answer from the next cycle on.
+- The ID pool is sized for four IDs per core (two staging slots and two
+  result slots). A change that lets a core hold more secret jobs at once
+  must grow the ID field, which ``slx_key`` checks at elaboration.
+- The cycle count of a constant-time secret job includes the key manager's
+  answer and the key result stream's backpressure, so it is fixed only for a
+  key manager of fixed timing.
 - ``duplicates`` still lists same-shape runs in port lists, instance
   connections and testbench signal declarations. They were left as they are.

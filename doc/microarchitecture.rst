@@ -90,6 +90,11 @@ slx_regs
    input  logic            [NC-1:0]    core_busy_i,
    input  logic                        sweep_done_i,
    input  logic                        debug_en_i,     // synchronized strap
+   input  logic                        key_dropped_i,  // pulse per key word dropped
+   input  logic            [NC-1:0]    core_secret_i,  // secret job staged, running or zeroizing
+   output slx_dbg_req_t    [NC-1:0]    dbg_req_o,
+   input  slx_dbg_rsp_t    [NC-1:0]    dbg_rsp_i,
+   output logic            [NC-1:0]    core_halted_o,  // halt bits, to slx_ring
    output logic            [7:0]       coal_count_o,
    output logic            [15:0]      coal_timeout_o,
    output logic            [31:0]      key_timeout_o,
@@ -171,10 +176,27 @@ slx_stage
 
    // parameters W, NUM_CTX, ClientId (= 1 + core index)
    output logic                        clear_done_o,
+   output logic                        secret_o,         // a slot holds a secret job
    input  logic                        disp_valid_i,
    input  slx_job_t                    disp_job_i,
    output logic                        disp_ready_o,     // a slot is free
    input  logic            [NX-1:0]    abort_i,
+   // key requests and operand words from slx_key
+   output logic                        key_req_valid_o,  // a secret slot needs an ID
+   output logic                        key_req_slot_o,
+   output logic            [3:0]       key_req_ctx_o,
+   output logic            [31:0]      key_req_handle_o,
+   output logic            [5:0]       key_req_words_o,
+   input  logic                        key_grant_i,      // same cycle, no hold
+   input  logic            [3:0]       key_grant_id_i,
+   input  logic                        key_word_valid_i,
+   output logic                        key_word_ready_o, // low while a read beat arrives
+   input  logic                        key_word_slot_i,
+   input  logic                        key_word_operand_i,
+   input  logic            [5:0]       key_word_index_i,
+   input  logic            [63:0]      key_word_data_i,
+   input  logic                        key_word_last_i,  // final word of the operand
+   input  logic            [1:0]       key_fail_i,       // per slot, ends it with KEY_ERROR
    // operand reads
    output logic                        rd_req_valid_o,
    output dma_rd_req_t                 rd_req_o,
@@ -201,6 +223,21 @@ swap. A stream may be restarted for a rerun. An abort of the job's context
 turns a staged job into ``op_status = ST_ABORTED``. Read beats that arrive
 for an aborted or failed slot are dropped, and the slot is released only
 after its last beat.
+
+A secret job makes no operand read. Its slot asks ``slx_key`` for an ID and
+then takes key words, which enter through the same intake register as read
+beats. A read beat has no ready, so it wins that register and the key word
+waits a cycle. A key word fills one 64-bit half of a beat row, and the final
+word of an operand with an odd word count also clears the upper half, which
+the funnel shift reads.
+
+Each slot has its own four banks. When the core releases a secret slot, the
+slot clears one row of every bank per cycle for ``ceil(W/128)`` cycles,
+then reads row 0 back so that no bank output register keeps a secret word,
+and clears its trailing-zero, bit-length, power and swap registers. It is
+free again after ``ceil(W/128) + 1`` cycles. The other slot fills and streams
+meanwhile. The intake, scan and word output registers return to zero in
+every cycle that carries no beat or word.
 
 slx_core
 ~~~~~~~~
@@ -229,7 +266,10 @@ slx_core
    output logic            [63:0]      res_wr_data_o,
    output logic                        res_done_valid_o,
    output slx_result_t                 res_done_o,
-   input  logic                        res_done_ready_i
+   input  logic                        res_done_ready_i,
+   // debug window
+   input  slx_dbg_req_t                dbg_req_i,
+   output slx_dbg_rsp_t                dbg_rsp_o
 
 The core waits for ``res_slot_ready_i`` before it writes any word of a job,
 and the slot it fills is closed by the ``res_done`` transfer. The word
@@ -257,6 +297,14 @@ slx_cpl
    input  logic            [NC-1:0]    res_done_valid_i,
    input  slx_result_t     [NC-1:0]    res_done_i,
    output logic            [NC-1:0]    res_done_ready_o,
+   // secret results to slx_key
+   output logic                        key_valid_o,
+   input  logic                        key_ready_i,
+   output logic                        key_id_valid_o,   // the job was given an ID
+   output logic            [3:0]       key_id_o,
+   output logic            [63:0]      key_data_o,
+   output logic                        key_last_o,
+   output slx_status_e                 key_status_o,
    // error path from slx_ring
    input  logic                        err_valid_i,
    input  slx_job_t                    err_job_i,
@@ -291,6 +339,71 @@ ring size, and the
 record with the next expected sequence number of its context bypasses it.
 The expected number of a context returns to zero when the context is
 enabled.
+
+A secret result never goes to the DMA. When it reaches the head of its
+core's slots, one packet engine reads it word by word into a four-entry word
+FIFO that clears each entry as it leaves. Once the last word has left the
+FIFO, the slot clears one row of both banks per cycle for ``3*FW/2`` cycles
+and then reads row 0 back, ``3*FW/2 + 1`` cycles in all. Only then does the
+job's record enter the reorder path, as a result without a memory write.
+Each slot has its own pair of banks, so the core can fill the other slot
+during the clearing. The packet length and data follow the key port rules of
+the interface specification, and the data is forced to zero when the core
+left no result fields (``write_data`` clear).
+
+slx_key
+~~~~~~~
+
+.. code-block:: systemverilog
+
+   // parameters NUM_CORES, NUM_CTX
+   input  logic            [NX-1:0]    abort_i,
+   input  logic            [31:0]      key_timeout_i,
+   output logic                        dropped_o,        // one pulse per dropped word
+   // staging slots, one request and one word channel per core
+   input  logic            [NC-1:0]    stage_req_valid_i,
+   ...                                                   // slot, ctx, handle, words
+   output logic            [NC-1:0]    stage_grant_o,
+   output logic            [3:0]       stage_grant_id_o,
+   output logic            [NC-1:0]    word_valid_o,
+   input  logic            [NC-1:0]    word_ready_i,
+   ...                                                   // slot, operand, index, data, last
+   output logic            [NC-1:0][1:0] fail_o,
+   // result words from slx_cpl
+   input  logic                        res_valid_i,
+   output logic                        res_ready_o,
+   ...                                                   // id_valid, id, data, last, status
+   // and the key port of slx_top
+
+``slx_key`` keeps an entry per staging slot (``2*NUM_CORES``) and a table of
+the 16 IDs. A round-robin pick among the cores' slots that need an ID grants
+the lowest free ID and loads the single request register, in the same cycle
+as the grant. An ID stays in use until the last word of its result packet
+has left, which bounds IDs in use to four per core (two staging slots and
+two result slots), so 16 IDs cover four cores and the grant never waits for
+one.
+
+- Operand words enter a two-entry FIFO, so ``key_in_ready_o`` is a flop. The
+  head is looked up by ID, counted against the entry's ``2*ceil(w/64)``
+  words and sent to its core with the slot, operand, word index and the
+  operand's final-word flag. A word that breaks framing or carries
+  ``error`` ends the entry and pulses ``fail_o`` for its slot.
+- A word records on arrival whether its ID was open and the ID's issue bit,
+  which flips on every grant of that ID. It is dropped unless both still
+  match at the head, so a late word cannot reach a later request that
+  reuses the ID while the word waits behind a stalled core.
+- Each entry has a down-counter loaded with KEY_TIMEOUT at the grant. At zero
+  the entry ends with ``fail_o``. An abort of the entry's context ends it
+  without ``fail_o``, because the slot sees the abort itself.
+- A request still in the request register when its entry ends is withdrawn.
+  Its ID stays in use until the job's status-only result passes through,
+  which is then discarded, as is the result of a job that never got an ID.
+- The result stream passes straight from ``slx_cpl`` to the port, with no
+  storage in ``slx_key``.
+
+The stage never requests an ID for a slot whose context is being aborted in
+that cycle, which ``slx_key`` asserts. ``slx_ring`` does not dispatch a
+secret job to a core whose ``core_halted_i`` bit is set.
 
 Reduction core
 --------------
@@ -343,17 +456,16 @@ row. The residues come from two places.
 When the last pass ends, each written field is compared with the residue it
 must have:
 
-====================  ================================  ===========================
-Job                   Field 0                           Fields 1 and 2
-====================  ================================  ===========================
-XGCD                  ``|a + b| * 2**z``                ``cu`` and ``cm``, swapped
-                                                        back when the stage swapped
-INV, invertible       ``c + k*M`` by the inverse check  not written
-INV, not invertible   ``|a + b| * 2**z``                not written
-Constant-time         zero                              zero (XGCD)
-operand error
-INV with ``M = 1``    zero                              not written
-====================  ================================  ===========================
+===========================  ================================  ===========================
+Job                          Field 0                           Fields 1 and 2
+===========================  ================================  ===========================
+XGCD                         ``|a + b| * 2**z``                ``cu`` and ``cm``, swapped
+                                                               back when the stage swapped
+INV, invertible              ``c + k*M`` by the inverse check  not written
+INV, not invertible          ``|a + b| * 2**z``                not written
+Constant-time operand error  zero                              zero (XGCD)
+INV with ``M = 1``           zero                              not written
+===========================  ================================  ===========================
 
 The compare subtracts the expected residue in carry-save form and tests for
 zero without a carry chain (``s + c`` is 0 mod ``p`` when ``s ^ c`` is all
@@ -364,7 +476,7 @@ once and then ends as FAULT with no result written. The compare is
 registered, so the handoff comes at least one cycle after the last write.
 
 Upsets in the CPA output registers, the lanes after their fold and the word
-buffer now change the port residue and are reported. The result RAM of
+buffer change the port residue and are reported. The result RAM of
 ``slx_cpl`` and its read path to the AXI write data and the key port are
 outside the core and are not covered by the residue check.
 
@@ -379,13 +491,66 @@ reduction selects clear ``a``, ``b`` and the Bezout variables, ``a0``,
 on the clear command, and ``slx_chk`` clears its residues and its state. The
 word buffer cannot be cleared in place, so it is emptied, filled with
 ``2**ceil(log2(FW + 4))`` zero words and emptied again, which fixes the
-length at ``Z_core = 2**ceil(log2(FW + 4)) + 2``. In the last cycle
-``slx_seq`` clears the stage facts of the held job and the counts, signs and
-flags taken from the data, and recomputes the job parity. The iteration
-count of a secret result is zero.
+length at ``Z_core = 2**ceil(log2(FW + 4)) + 2``. During ZEROIZE
+``slx_seq`` clears the counts, signs and flags taken from the data, and in
+its last cycle the stage facts of the held job, with the job parity
+recomputed. The iteration count of a secret result is zero.
 
 ``zeroize_end`` marks the last ZEROIZE cycle. ``slx_seq``, ``slx_red``,
 ``slx_ctl``, ``slx_cpa``, ``slx_cpa_lane`` and ``slx_chk`` each assert that
 their state is zero in the following cycle, the word buffer entries
 included. ``secret_o`` is high from dispatch of a secret job until its
 handoff, which covers ZEROIZE.
+
+Debug halt, step and readout
+----------------------------
+
+``slx_regs`` keeps one halt bit and one waiting step per core and sends them
+to the core in ``slx_dbg_req_t``, together with DBG_SELECT and a one-cycle
+select pulse. The halt bits are cleared one cycle after a core's permission
+drops, so the core never waits on a bit that software can no longer clear.
+The same bits go to ``slx_ring`` as ``core_halted``.
+
+We halt by holds, not by a clock enable. While the halt bit is set and the
+run is open, ``slx_seq`` issues CMD_HOLD in INIT and ITER where it would
+issue CMD_ITER (a bubble). A step lets exactly one CMD_ITER through and is
+acknowledged by ``step_taken``. The run is open in INIT, and in ITER until
+the constant-time bound is reached or, in fast mode, until the raw zero flag
+has been seen. The core reports ``halted`` after three bubbles in a row,
+when no update is in flight and the state is stable.
+
+Bubbles disturb two things that assume one update per cycle:
+
+- The zero flag of ``slx_red`` describes the state of the previous cycle.
+  ``slx_ctl`` now forces holds from a flag aligned to updates rather than
+  cycles. It remembers the flag from before the last update that changed the
+  state (``zero_before``) and from before the update before that
+  (``zero_lagged``), so the two lag updates are applied however the bubbles
+  fall. The same flag ends a fast run in ``slx_seq``. Without bubbles it is
+  the registered flag itself.
+- The loop count advances only on cycles that are not bubbles, so the
+  constant-time bound and the watchdog count updates. The iteration count
+  taken at the first zero subtracts two less the bubbles of the last two
+  cycles.
+
+``slx_dbg`` converts the selected word. A conversion starts when the core is
+halted and is restarted by the select pulse or by the end of the halt. It
+walks the 32-bit chunks of the selected pair from chunk 0 up to the word
+asked for, one chunk per cycle, through a registered select per group of
+eight chunks, a group select and a 32-bit add with the carry kept. The
+chunk picks are registered once per group, so no select line drives more
+than 64 bits. At W = 1,024 a word is ready at most 38 cycles after the
+conversion starts, and at W = 2,048 at most 70 cycles.
+
+A held pair is not static. Every cycle the hold path passes it through the
+half adder of the shift correction, so carries move up one bit per cycle
+while the value stays the same. The chunks of one conversion are sampled in
+consecutive cycles, so a carry that leaves chunk ``j`` (both vectors set in
+its top bit) reaches chunk ``j + 1`` exactly when that chunk is sampled.
+``slx_dbg`` drops that carry from the chunk sum to count it once. The top
+chunk holds bit W and the two top bits that the hold folds into the sum
+vector, so it is read as a snapshot, and the words above it are the sign of
+its result. Registers 6 to 8 (delta, count and job) are taken directly.
+
+The readout only reads the state vectors, so the state, the zero detect and
+the counters are left as they were.

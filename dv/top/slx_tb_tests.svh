@@ -35,6 +35,13 @@ class slx_tb_tests;
       "ct_compare": test_ct_compare();
       "sustained": test_sustained();
       "debug_regs": test_debug_regs();
+      "key_basic", "key_framing", "key_dropped", "key_timeout", "key_abort", "key_result_id", "key_reset_sweep",
+      "key_slverr", "key_ct", "key_debug": begin
+        slx_tb_key_tests key_tests = new(env, ctl, rng.next32());
+        key_tests.run(name);
+      end
+      "debug_step", "debug_halt_resume", "debug_refused", "debug_secret", "debug_permission", "debug_reset":
+      slx_tb_dbg_run(env, ctl, rng.next32(), name);
       default: slx_tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -268,7 +275,8 @@ class slx_tb_tests;
     bit [31:0] value;
     bit [31:0] config_value;
     int resp;
-    int unsigned unmapped[$] = '{12'h024, 12'h028, 12'h02C, 12'h0FC, 12'h12C, 12'h13C, 12'h7FC};
+    int unsigned unmapped[$] = '{12'h028, 12'h02C, 12'h0FC, 12'h12C, 12'h13C, 12'h7FC, 12'h810,
+                                 12'h8FC};
 
     lite.expect_read(REG_ID, IdMagic);
     config_value = env.build_width | (env.num_cores - 1) << 12 | env.num_ctx << 15 | env.credit_jobs << 20;
@@ -279,6 +287,7 @@ class slx_tb_tests;
     lite.expect_read(REG_COAL_COUNT, 1);
     lite.expect_read(REG_COAL_TIMEOUT, 0);
     lite.expect_read(REG_KEY_TIMEOUT, 32'h0010_0000);
+    lite.expect_read(REG_KEY_DROPPED, 0);
     lite.expect_read(REG_JOBS_DONE, 0);
     wait_ready();
     lite.expect_read(REG_STATUS, 32'h1, 32'hF);
@@ -295,6 +304,7 @@ class slx_tb_tests;
     lite.write_refused(REG_STATUS, 0);
     lite.write_refused(REG_JOBS_DONE, 5);
     lite.write_refused(REG_CYCLES, 5);
+    lite.write_refused(REG_KEY_DROPPED, 5);
     lite.write_refused(env.ctx[0].addr(REG_SQ_HEAD), 1);
     lite.write_refused(env.ctx[0].addr(REG_CQ_TAIL), 1);
     lite.write_refused(REG_IRQ_MASK, 32'h1234, 4'h7);
@@ -1109,3 +1119,5 @@ class slx_tb_tests;
   endtask
 
 endclass
+
+`include "slx_tb_key_tests.svh"
