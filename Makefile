@@ -85,10 +85,10 @@ test-top:
 	@JOBS=$(JOBS) scripts/top_tests.sh
 
 # PROOFS AND MUTANTS
-FORMAL_PROOFS := shift zero bezout termination ct
+FORMAL_PROOFS := shift zero algebra bezout termination ct
 
 formal: results-clear
-	@for proof in $(FORMAL_PROOFS); do $(RUN) formal_$$proof scripts/formal.sh $$proof; done
+	@for proof in $(FORMAL_PROOFS); do JOBS=$(JOBS) $(RUN) formal_$$proof scripts/formal.sh $$proof; done
 	@scripts/summary.sh
 
 mutants:

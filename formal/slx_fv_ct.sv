@@ -77,6 +77,7 @@ module slx_fv_ct
         .rst_ni          (rst_ni),
         .clear_done_o    (),
         .busy_o          (busy[c]),
+        .secret_o        (),
         .abort_i         ('0),
         .job_valid_i     (1'b1),
         .job_i           (staged),
@@ -100,12 +101,11 @@ module slx_fv_ct
   end
 
   // ASSUMPTIONS
-  localparam logic [3:0] PostCheck = 4'd8;  // SQ_POST_CHECK of slx_seq
   logic first_q = 1'b1;
   logic [1:0] post_check, zero_now;
 
-  assign post_check[0] = 4'(gen_copy[0].u_core.u_seq.state_q) == PostCheck;
-  assign post_check[1] = 4'(gen_copy[1].u_core.u_seq.state_q) == PostCheck;
+  assign post_check[0] = gen_copy[0].u_core.u_seq.u_fv_tap.post_check_i;
+  assign post_check[1] = gen_copy[1].u_core.u_seq.u_fv_tap.post_check_i;
   assign zero_now[0] = gen_copy[0].u_core.zero_a || gen_copy[0].u_core.zero_b;
   assign zero_now[1] = gen_copy[1].u_core.zero_a || gen_copy[1].u_core.zero_b;
 
@@ -131,6 +131,7 @@ module slx_fv_ct
     // Checker verdicts are cut from their arithmetic and pass, as they do
     // without an upset, so a rerun can only come from the control.
     assume (gen_copy[0].u_core.chk_check_ok && gen_copy[1].u_core.chk_check_ok);
+    assume (gen_copy[0].u_core.chk_port_ok && gen_copy[1].u_core.chk_port_ok);
     assume (gen_copy[0].u_core.chk_inverse_ok && gen_copy[1].u_core.chk_inverse_ok);
     // The zero flags are cut as well. Each copy has seen the zero by the
     // check after the run, as the termination proof gives.
@@ -151,7 +152,37 @@ module slx_fv_ct
     end
   end
 
-  // Cover of a whole job, so the depth is known to reach the result.
+  // The first result falls inside the proof depth for every input, so the
+  // bounded proof spans a whole job.
+  localparam int unsigned LastStep = 102;
+  logic [6:0] step_q;
+  logic done_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+      done_seen_q <= 1'b0;
+    end else begin
+      if (step_q != '1) step_q <= step_q + 1'b1;
+      if (res_done_valid[0]) done_seen_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && 32'(step_q) == LastStep) begin
+      JobInDepth : assert (done_seen_q);
+    end
+  end
+
   always_comb if (rst_ni) JobDone : cover (res_done_valid[0]);
 
 endmodule
+
+// The post-check state is named inside slx_seq, so a state added there
+// cannot shift it.
+module slx_fv_seq_tap (
+    input logic post_check_i
+);
+endmodule
+
+bind slx_seq slx_fv_seq_tap u_fv_tap (.post_check_i(state_q == SQ_POST_CHECK));
