@@ -69,11 +69,12 @@ test-model:
 
 test-unit:
 	@$(RUN) unit_fifo scripts/unit.sh fifo
-	@$(RUN) unit_ring scripts/unit.sh ring
+	@$(RUN) unit_ring scripts/unit.sh ring formal/slx_fv_order_ring_props.sv formal/slx_fv_order_ring_bind.sv
 	@$(RUN) unit_stage scripts/unit.sh stage
 	@$(RUN) unit_red_loop scripts/unit.sh red_loop formal/slx_fv_red_props.sv formal/slx_fv_ctl_props.sv formal/slx_fv_red_bind.sv
 	@$(RUN) unit_dma scripts/unit.sh dma dv/unit/common/tb_util_pkg.sv dv/unit/common/tb_axi_mem.sv
-	@$(RUN) unit_cpl scripts/unit.sh cpl dv/unit/common/tb_util_pkg.sv dv/unit/common/tb_axi_mem.sv
+	@$(RUN) unit_cpl scripts/unit.sh cpl dv/unit/common/tb_util_pkg.sv dv/unit/common/tb_axi_mem.sv \
+	  formal/slx_fv_order_cpl_props.sv formal/slx_fv_order_cpl_bind.sv
 
 test-core:
 	@scripts/core_tests.sh

@@ -1,0 +1,74 @@
+// Acceptance order and abort progress of the submission rings, for proofs and simulation.
+`include "slx_assert.svh"
+
+// Simulation partners answer slowly, so their bound is loose. Proof harnesses set a
+// tight one together with their latency rules.
+`ifndef SLX_FV_ABORT_CYCLES
+`define SLX_FV_ABORT_CYCLES 1024
+`endif
+
+module slx_fv_order_ring_props #(
+    parameter int unsigned NUM_CTX = 8,
+    parameter int unsigned AbortCycles = `SLX_FV_ABORT_CYCLES  // longest abort
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input slx_pkg::slx_ctx_cfg_t    [NUM_CTX-1:0] cfg_i,
+    input slx_pkg::slx_ctx_status_t [NUM_CTX-1:0] status_i,
+    input logic                                   pop_i,      // descriptor leaves the buffer
+    input logic                     [slx_pkg::CtxBits-1:0] pop_ctx_i,
+    input logic                     [slx_pkg::IndexBits-1:0] pop_seq_i
+);
+
+  import slx_pkg::*;
+
+  localparam int unsigned AbortBits = $clog2(AbortCycles + 2);
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : gen_ctx
+    logic [IndexBits-1:0] cq_mask;
+    logic [IndexBits-1:0] outstanding;
+    logic [IndexBits-1:0] pop_offset;
+    logic enable_rise;
+    logic pop_here;
+    logic aborting;
+    logic [IndexBits-1:0] next_seq_q;
+    logic [AbortBits-1:0] abort_cycles_q;
+
+    assign cq_mask = IndexBits'((32'd2 << cfg_i[c].cq_log2) - 1);
+    assign outstanding = (status_i[c].cq_reserved - status_i[c].cq_tail) & cq_mask;
+    assign pop_offset = (pop_seq_i - status_i[c].cq_tail) & cq_mask;
+    assign enable_rise = status_i[c].state == CTX_DISABLED && cfg_i[c].enable;
+    assign pop_here = pop_i && 32'(pop_ctx_i) == c;
+    assign aborting = status_i[c].state == CTX_ABORTING;
+
+    // SHADOW SEQUENCE
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        next_seq_q <= '0;
+        abort_cycles_q <= '0;
+      end else begin
+        if (enable_rise) next_seq_q <= '0;
+        else if (pop_here) next_seq_q <= (next_seq_q + 1'b1) & cq_mask;
+        if (!aborting) abort_cycles_q <= '0;
+        else if (32'(abort_cycles_q) <= AbortCycles) abort_cycles_q <= abort_cycles_q + 1'b1;
+      end
+    end
+
+    // PROPERTIES
+`ifdef FORMAL
+    always @(posedge clk_i) begin
+      if (rst_ni) begin
+        if (pop_here) assert (pop_seq_i == next_seq_q);
+        if (pop_here) assert (pop_offset < outstanding);
+        assert (32'(abort_cycles_q) < AbortCycles);
+      end
+    end
+`else
+    `SLX_ASSERT(PopInOrder, pop_here |-> pop_seq_i == next_seq_q, clk_i, rst_ni)
+    `SLX_ASSERT(PopReserved, pop_here |-> pop_offset < outstanding, clk_i, rst_ni)
+    `SLX_ASSERT(AbortEnds, 32'(abort_cycles_q) < AbortCycles, clk_i, rst_ni)
+`endif
+  end
+
+endmodule
