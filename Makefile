@@ -24,7 +24,7 @@ TOP_CONFIGS := top_w64_c1_x8:-GW=64:-GNUM_CORES=1:-GNUM_CTX=8 \
 	top_w2048_c1_x16:-GW=2048:-GNUM_CORES=1:-GNUM_CTX=16
 CORE_CONFIGS := core_w8:-GW=8 core_w16:-GW=16 core_w64:-GW=64 core_w1024:-GW=1024
 
-.PHONY: all ci lint test elab formal mutants nct perf faults synth pnr clean summary \
+.PHONY: all ci lint test elab formal formal-ci mutants nct perf faults synth pnr clean summary \
 	test-model test-unit test-core test-top results-clear
 
 all: ci
@@ -83,10 +83,17 @@ test-top:
 	@scripts/top_tests.sh 1
 
 # PROOFS AND MUTANTS
-FORMAL_PROOFS := shift zero bezout termination ct
+FORMAL_PROOFS := shift zero bezout termination ct order_cpl order_ring order_pdr
 
 formal: results-clear
 	@for proof in $(FORMAL_PROOFS); do $(RUN) formal_$$proof scripts/formal.sh $$proof; done
+	@scripts/summary.sh
+
+# Proofs that finish within three minutes on two cores.
+FORMAL_CI_PROOFS := order_cpl order_ring
+
+formal-ci: results-clear
+	@for proof in $(FORMAL_CI_PROOFS); do $(RUN) formal_$$proof scripts/formal.sh $$proof; done
 	@scripts/summary.sh
 
 mutants:

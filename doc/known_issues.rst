@@ -72,7 +72,7 @@ Failing checks
 Proofs not closed
 -----------------
 
-``make formal`` runs five proof files. It is not part of ``make ci`` because
+``make formal`` runs eight proof files. It is not part of ``make ci`` because
 the Bezout and constant-time proofs take from ten minutes to over an hour
 each. The carry-save shift and zero-detect lemmas (W = 8, 12, 16) and the
 termination proof (zero within N_ct(8) = 14 updates, bounded at depth 20)
@@ -88,8 +88,17 @@ pass on the current RTL.
 - The constant-time miter (two cores, different operands, equal cycle count,
   depth 100) was not proved. Its first runs failed on a harness assumption,
   and the corrected harness has not been run.
-- The ring and completion proofs with two contexts (exactly-once in-order
-  completion, abort within a bound) are not written.
+- The ordering proofs cover ``slx_cpl_reorder`` and ``slx_ring`` apart, not
+  ``slx_ring`` and the whole ``slx_cpl`` together. The result slots, the
+  write path and the notice that ``slx_cpl`` returns to the ring are modelled
+  by free inputs and are not proved.
+- Both ordering proofs are bounded (``order_cpl`` at depth 13, ``order_ring``
+  at depth 24). At depth 24 no abort can run past the 40-cycle bound, so
+  AbortEnds is not shown by ``order_ring``. A bound of 12 cycles fails within
+  17 steps, so the true bound lies between 12 and 40. A deeper run did not
+  finish in the time we had.
+- ``check:formal_order_pdr``: the unbounded abc pdr runs of both harnesses
+  did not finish within 5 minutes each and stay undecided.
 
 Timing and layout
 -----------------

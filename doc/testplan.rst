@@ -112,6 +112,60 @@ every W = 8 pair through ``slx_red`` and ``slx_ctl`` with the proof
 properties bound in as concurrent assertions. The ring, DMA, completion,
 staging and FIFO units have their own testbenches under ``dv/unit``.
 
+Ordering proofs
+---------------
+
+The ordering properties are proved on two harnesses, one per unit, because
+``slx_ring`` and ``slx_cpl`` together were too large for the time we had.
+Both use two contexts, two credits per context and rings of two slots, so
+sequence numbers count modulo 4. Every partner is a free input held to its
+handshake rules by assumptions.
+
+- ``order_cpl`` drives ``slx_cpl_reorder`` from a producer model that hands
+  out sequence numbers in slot order and returns each one once, in any order.
+  A slot is freed only when its record leaves. The record tag carries the
+  context and sequence number, so a record read from the wrong entry is seen.
+- ``order_ring`` drives ``slx_ring`` with one core. Software posts
+  descriptors into free slots, the read DMA returns four beats per request in
+  order, and a descriptor is valid or invalid at random. The core, the error
+  path and the completion writer each answer within 2 cycles, and a notice
+  or failed record arrives only for a job that was taken.
+
+The properties sit in ``formal/slx_fv_order_cpl_props.sv`` and
+``formal/slx_fv_order_ring_props.sv``. Each is written as an immediate
+assertion under ``FORMAL`` and as concurrent SVA otherwise, and the bind
+files add the SVA form to ``unit_cpl`` and ``unit_ring``.
+
+==============================  ==========  =================================================
+Property                        Harness     Rule
+==============================  ==========  =================================================
+OutAccepted                     order_cpl   A record leaves only for an entry taken in
+OutInOrder                      order_cpl   Records leave in sequence order per context
+StoredPosted                    order_cpl   A stored expected entry is read within 4 ready
+                                            cycles (8 in simulation)
+Payload and drain               order_cpl   Each record carries its own tag, and every entry
+                                            is out after 6 quiet cycles with ready held
+PopInOrder                      order_ring  Descriptors leave the fetch buffer in sequence
+                                            order per context
+PopReserved                     order_ring  Each one has a reserved slot without a record
+AbortEnds                       order_ring  ABORTING lasts under 40 cycles (1,024 in
+                                            simulation)
+==============================  ==========  =================================================
+
+The payload and drain checks need the producer model, so they exist only in
+the harness. The unit tests bind the SVA form with the loose simulation
+bounds, because their partners stall for longer than the proof allows.
+
+==============  ================  ======  ==============================  ===============
+Proof file      Engine            Depth   Result                          Target
+==============  ================  ======  ==============================  ===============
+order_cpl       abc bmc3          13      PASS in 25 s                    ``formal-ci``
+order_ring      abc bmc3          24      RING_RESULT                     ``formal-ci``
+order_pdr       abc pdr           none    PDR_RESULT                      ``formal``
+==============  ================  ======  ==============================  ===============
+
+Times are wall-clock on one core of the build machine.
+
 Planned tests
 -------------
 

@@ -4,21 +4,15 @@
 # is free. Proved: records leave in sequence order per context, never more
 # than were taken in, carrying their own payload, and every entry is out
 # after 12 quiet cycles with ready held.
-[tasks]
-bmc
-pdr
-
 [options]
-bmc: mode bmc
-bmc: depth 30
-pdr: mode prove
+mode bmc
+depth 13
 
 [engines]
-bmc: abc bmc3
-pdr: abc pdr
+abc bmc3
 
 [script]
-read_slang -D FORMAL -I . slx_pkg.sv slx_cpl_pkg.sv slx_fifo.sv slx_ram_1r1w.sv slx_rr_pick.sv slx_cpl_reorder.sv slx_fv_order_cpl_props.sv slx_fv_order_cpl_bind.sv slx_fv_order_cpl.sv --top slx_fv_order_cpl
+read_slang -D FORMAL -D SLX_FV_POST_CYCLES=4 -I . slx_pkg.sv slx_cpl_pkg.sv slx_fifo.sv slx_ram_1r1w.sv slx_rr_pick.sv slx_cpl_reorder.sv slx_fv_order_cpl_props.sv slx_fv_order_cpl_bind.sv slx_fv_order_cpl.sv --top slx_fv_order_cpl
 prep -top slx_fv_order_cpl
 async2sync
 

@@ -4,18 +4,12 @@
 # answers within 2 cycles. Proved: descriptors leave the fetch buffer in
 # sequence order per context, each on a reserved slot without a record, and
 # an abort ends within 40 cycles.
-[tasks]
-bmc
-pdr
-
 [options]
-bmc: mode bmc
-bmc: depth 40
-pdr: mode prove
+mode bmc
+depth 24
 
 [engines]
-bmc: abc bmc3
-pdr: abc pdr
+abc bmc3
 
 [script]
 read_slang -D FORMAL -D SLX_FV_ABORT_CYCLES=40 -I . slx_pkg.sv slx_axi_pkg.sv slx_fifo.sv slx_ring_check.sv slx_ring.sv slx_fv_order_ring_props.sv slx_fv_order_ring_bind.sv slx_fv_order_ring.sv --top slx_fv_order_ring

@@ -8,17 +8,17 @@ module slx_fv_order_cpl
     parameter int unsigned NUM_CTX = 2,
     parameter int unsigned CreditJobs = 2,
     parameter int unsigned CqLog2 = 1,
-    parameter int unsigned DrainCycles = 12,  // quiet cycles until every entry is out
+    parameter int unsigned DrainCycles = 6,  // quiet cycles until every entry is out
     localparam int unsigned CtxIdxBits = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1
 ) (
-    input logic                     clk_i,
-    input logic [      NUM_CTX-1:0] issue_i,
-    input logic [      NUM_CTX-1:0] restart_i,
-    input logic                     in_valid_i,
-    input logic [     CtxIdxBits-1:0] in_ctx_i,
-    input logic [         CqLog2:0] in_seq_i,
-    input logic                     in_irq_i,
-    input logic                     out_ready_i
+    input logic                  clk_i,
+    input logic [   NUM_CTX-1:0] issue_i,
+    input logic [   NUM_CTX-1:0] restart_i,
+    input logic                  in_valid_i,
+    input logic [CtxIdxBits-1:0] in_ctx_i,
+    input logic [      CqLog2:0] in_seq_i,
+    input logic                  in_irq_i,
+    input logic                  out_ready_i
 );
 
   localparam int unsigned SeqSpan = 2 << CqLog2;
@@ -105,7 +105,7 @@ module slx_fv_order_cpl
         in_here  = in_valid_i && 32'(in_ctx_i) == c;
         out_here = out_take && 32'(out_entry.ctx) == c;
         if (restart_i[c]) begin
-          issued_q[c] <= '0;
+          issued_q[c]  <= '0;
           pending_q[c] <= '0;
         end else begin
           if (issue_i[c]) begin
@@ -146,8 +146,7 @@ module slx_fv_order_cpl
   always @(posedge clk_i) begin
     if (rst_ni) begin
       if (out_take) begin
-        assert (out_entry.record.tag ==
-                64'({CtxIdxBits'(out_entry.ctx), out_entry.seq[CqLog2:0]}));
+        assert (out_entry.record.tag == 64'({CtxIdxBits'(out_entry.ctx), out_entry.seq[CqLog2:0]}));
       end
       if (32'(quiet_q) >= DrainCycles) assert (held_q == '0);
       for (int unsigned c = 0; c < NUM_CTX; c++) begin

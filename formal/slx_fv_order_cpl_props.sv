@@ -1,25 +1,31 @@
 // Ordering properties of the completion reorder storage, for proofs and simulation.
 `include "slx_assert.svh"
 
+// Simulation lets the output stall at random, so its bound is loose. The proof
+// harness sets a tight one.
+`ifndef SLX_FV_POST_CYCLES
+`define SLX_FV_POST_CYCLES 8
+`endif
+
 module slx_fv_order_cpl_props #(
     parameter int unsigned NUM_CTX = 8,
-    parameter int unsigned PostCycles = 8,  // ready cycles from stored to read
+    parameter int unsigned PostCycles = `SLX_FV_POST_CYCLES,  // ready cycles from stored to read
     localparam int unsigned CtxIdxBits = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     input logic [NUM_CTX-1:0][slx_pkg::IndexBits-1:0] seq_mask_i,
-    input logic [NUM_CTX-1:0]                         restart_i,
-    input logic                                       in_valid_i,
-    input logic [slx_pkg::CtxBits-1:0]                in_ctx_i,
-    input logic                                       out_valid_i,
-    input logic                                       out_ready_i,
-    input logic [slx_pkg::CtxBits-1:0]                out_ctx_i,
-    input logic [slx_pkg::IndexBits-1:0]              out_seq_i,
-    input logic [NUM_CTX-1:0]                         stored_next_i,  // expected entry is stored
-    input logic                                       read_i,
-    input logic [CtxIdxBits-1:0]                      read_ctx_i
+    input logic [NUM_CTX-1:0] restart_i,
+    input logic in_valid_i,
+    input logic [slx_pkg::CtxBits-1:0] in_ctx_i,
+    input logic out_valid_i,
+    input logic out_ready_i,
+    input logic [slx_pkg::CtxBits-1:0] out_ctx_i,
+    input logic [slx_pkg::IndexBits-1:0] out_seq_i,
+    input logic [NUM_CTX-1:0] stored_next_i,  // expected entry is stored
+    input logic read_i,
+    input logic [CtxIdxBits-1:0] read_ctx_i
 );
 
   import slx_pkg::*;

@@ -10,20 +10,20 @@ module slx_fv_order_ring
     parameter int unsigned RingLog2 = 1,
     parameter int unsigned Latency = 2  // partner answers within this many cycles
 ) (
-    input logic               clk_i,
-    input logic [NUM_CTX-1:0] doorbell_i,
-    input logic [NUM_CTX-1:0] consume_i,
-    input logic [NUM_CTX-1:0] abort_req_i,
+    input logic                    clk_i,
+    input logic [NUM_CTX-1:0]      doorbell_i,
+    input logic [NUM_CTX-1:0]      consume_i,
+    input logic [NUM_CTX-1:0]      abort_req_i,
     input logic [NUM_CTX-1:0][3:0] weight_i,
-    input logic               rd_req_ready_i,
-    input logic               beat_valid_i,
-    input logic               beat_error_i,
-    input logic               beat_good_i,  // descriptor passes validation
-    input logic               disp_ready_i,
-    input logic               err_ready_i,
-    input logic               notice_valid_i,
-    input logic               notice_ctx_i,
-    input logic               notice_failed_i  // record write failed
+    input logic                    rd_req_ready_i,
+    input logic                    beat_valid_i,
+    input logic                    beat_error_i,
+    input logic                    beat_good_i,     // descriptor passes validation
+    input logic                    disp_ready_i,
+    input logic                    err_ready_i,
+    input logic                    notice_valid_i,
+    input logic                    notice_ctx_i,
+    input logic                    notice_failed_i  // record write failed
 );
 
   localparam int unsigned IndexSpan = 2 << RingLog2;
@@ -51,8 +51,8 @@ module slx_fv_order_ring
   always_comb begin
     cfg = '0;
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      cfg[c].enable = 1'b1;
-      cfg[c].weight = weight_i[c];
+      cfg[c].enable  = 1'b1;
+      cfg[c].weight  = weight_i[c];
       cfg[c].sq_log2 = 4'(RingLog2);
       cfg[c].cq_log2 = 4'(RingLog2);
       cfg[c].sq_tail = sq_tail_q[c];
@@ -129,7 +129,7 @@ module slx_fv_order_ring
   logic beat_last;
   logic [127:0] beat_data;
 
-  assign req_take = rd_req_valid && rd_req_ready_i;
+  assign req_take  = rd_req_valid && rd_req_ready_i;
   assign beat_last = beat_valid_i && beat_q == 2'(DescBeats - 1);
 
   // A good descriptor is a secret XGCD at width 64, so its buffers are not checked.
@@ -160,7 +160,7 @@ module slx_fv_order_ring
       if (beat_last) begin
         for (int unsigned k = 0; k < QueueDepth - 1; k++) tag_queue_q[k] <= tag_queue_q[k+1];
       end
-      if (req_take) tag_queue_q[3'(32'(queue_count_q) - 32'(beat_last))] <= rd_req.tag;
+      if (req_take) tag_queue_q[3'(32'(queue_count_q)-32'(beat_last))] <= rd_req.tag;
       queue_count_q <= queue_count_q + 3'(req_take) - 3'(beat_last);
     end
   end
@@ -172,7 +172,7 @@ module slx_fv_order_ring
   logic err_take;
 
   assign disp_take = disp_valid[0] && disp_ready_i;
-  assign err_take = err_valid && err_ready_i;
+  assign err_take  = err_valid && err_ready_i;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
@@ -201,10 +201,10 @@ module slx_fv_order_ring
       err_wait_q <= '0;
       notice_wait_q <= '0;
     end else begin
-      req_wait_q <= (rd_req_valid && !rd_req_ready_i) ? req_wait_q + 1'b1 : '0;
+      req_wait_q  <= (rd_req_valid && !rd_req_ready_i) ? req_wait_q + 1'b1 : '0;
       beat_wait_q <= (queue_count_q != '0 && !beat_valid_i) ? beat_wait_q + 1'b1 : '0;
       disp_wait_q <= (disp_valid[0] && !disp_ready_i) ? disp_wait_q + 1'b1 : '0;
-      err_wait_q <= (err_valid && !err_ready_i) ? err_wait_q + 1'b1 : '0;
+      err_wait_q  <= (err_valid && !err_ready_i) ? err_wait_q + 1'b1 : '0;
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
         notice_wait_q[c] <= (owed_q[c] != '0 && !(notice_valid_i && 32'(notice_ctx_i) == c)) ?
             notice_wait_q[c] + 1'b1 : '0;

@@ -14,11 +14,11 @@ module slx_fv_order_ring_props #(
     input logic clk_i,
     input logic rst_ni,
 
-    input slx_pkg::slx_ctx_cfg_t    [NUM_CTX-1:0] cfg_i,
+    input slx_pkg::slx_ctx_cfg_t [NUM_CTX-1:0] cfg_i,
     input slx_pkg::slx_ctx_status_t [NUM_CTX-1:0] status_i,
-    input logic                                   pop_i,      // descriptor leaves the buffer
-    input logic                     [slx_pkg::CtxBits-1:0] pop_ctx_i,
-    input logic                     [slx_pkg::IndexBits-1:0] pop_seq_i
+    input logic pop_i,  // descriptor leaves the buffer
+    input logic [slx_pkg::CtxBits-1:0] pop_ctx_i,
+    input logic [slx_pkg::IndexBits-1:0] pop_seq_i
 );
 
   import slx_pkg::*;

@@ -74,6 +74,7 @@ slang, Yosys with read_slang, Python 3.11 and GNU make.
 | `make elab` | Yosys elaboration, fails on a latch, loop, undriven or multiply driven net |
 | `make mutants` | The mutant table run against its tests, part of `make ci` |
 | `make formal` | SymbiYosys proofs at W = 8 to 16 (not part of `make ci`, see the known issues) |
+| `make formal-ci` | The bounded ordering proofs `order_cpl` and `order_ring`, a few minutes in all (not yet part of `make ci`) |
 | `make perf` | Target figures on the core harness and the sustained top-level load |
 | `make faults` | Single-bit upset campaign at W = 64 and 1,024 |
 | `make nct` | Constant-time bound study (exhaustive and adversarial) |
