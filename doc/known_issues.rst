@@ -98,7 +98,8 @@ pass on the current RTL.
   17 steps, so the true bound lies between 12 and 40. A deeper run did not
   finish in the time we had.
 - ``check:formal_order_pdr``: the unbounded abc pdr runs of both harnesses
-  did not finish within 5 minutes each and stay undecided.
+  timed out undecided after 300 s each. ``make formal`` gives them 30 minutes,
+  which has not been run.
 
 Timing and layout
 -----------------

@@ -115,8 +115,9 @@ staging and FIFO units have their own testbenches under ``dv/unit``.
 Ordering proofs
 ---------------
 
-The ordering properties are proved on two harnesses, one per unit, because
-``slx_ring`` and ``slx_cpl`` together were too large for the time we had.
+The ordering properties are checked by bounded proofs on two harnesses, one
+per unit, because ``slx_ring`` and ``slx_cpl`` together were too large for
+the time we had.
 Both use two contexts, two credits per context and rings of two slots, so
 sequence numbers count modulo 4. Every partner is a free input held to its
 handshake rules by assumptions.
@@ -160,11 +161,13 @@ bounds, because their partners stall for longer than the proof allows.
 Proof file      Engine            Depth   Result                          Target
 ==============  ================  ======  ==============================  ===============
 order_cpl       abc bmc3          13      PASS in 25 s                    ``formal-ci``
-order_ring      abc bmc3          24      RING_RESULT                     ``formal-ci``
-order_pdr       abc pdr           none    PDR_RESULT                      ``formal``
+order_ring      abc bmc3          24      PASS in 81 s                    ``formal-ci``
+order_pdr       abc pdr           none    TIMEOUT after 300 s per task    ``formal``
 ==============  ================  ======  ==============================  ===============
 
-Times are wall-clock on one core of the build machine.
+Times are wall-clock for ``make formal-ci`` on one core of the build
+machine. As a check of the harness, a copy of ``slx_cpl_reorder`` that never
+clears a present bit after its read fails ``order_cpl`` at step 11.
 
 Planned tests
 -------------

@@ -1,9 +1,10 @@
 # Completion reorder storage alone, two contexts, two credits per context and
 # a completion ring of two slots (sequence numbers modulo 4). Completions
 # arrive in any order from a producer model, once each, and the output ready
-# is free. Proved: records leave in sequence order per context, never more
-# than were taken in, carrying their own payload, and every entry is out
-# after 12 quiet cycles with ready held.
+# is free. Records must leave in sequence order per context, never more than
+# were taken in, each with its own payload, a stored expected entry must be
+# read within 4 ready cycles, and every entry must be out after 6 quiet
+# cycles with ready held. Bounded, depth 13.
 [options]
 mode bmc
 depth 13

@@ -1,9 +1,10 @@
 # Submission rings alone, two contexts, rings of two slots, two credits per
 # context and one core. Software, the read DMA, the core, the error path and
 # the completion writer are free inputs under their handshake rules, and each
-# answers within 2 cycles. Proved: descriptors leave the fetch buffer in
+# answers within 2 cycles. Descriptors must leave the fetch buffer in
 # sequence order per context, each on a reserved slot without a record, and
-# an abort ends within 40 cycles.
+# an abort must end within 40 cycles. Bounded, depth 24, which is too short
+# for an abort to reach the 40-cycle bound.
 [options]
 mode bmc
 depth 24
