@@ -94,9 +94,9 @@ pass on the current RTL.
   by free inputs and are not proved.
 - Both ordering proofs are bounded (``order_cpl`` at depth 13, ``order_ring``
   at depth 24). At depth 24 no abort can run past the 40-cycle bound, so
-  AbortEnds is not shown by ``order_ring``. A bound of 12 cycles fails within
-  17 steps, so the true bound lies between 12 and 40. A deeper run did not
-  finish in the time we had.
+  AbortEnds is not shown by ``order_ring``. With the bound set to 16 cycles
+  the same harness fails at step 21, so the true bound lies between 16 and
+  40 cycles. A run deep enough for 40 cycles has not been made.
 - ``check:formal_order_pdr``: the unbounded abc pdr runs of both harnesses
   timed out undecided after 300 s each. ``make formal`` gives them 30 minutes,
   which has not been run.

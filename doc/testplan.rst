@@ -160,8 +160,8 @@ bounds, because their partners stall for longer than the proof allows.
 ==============  ================  ======  ==============================  ===============
 Proof file      Engine            Depth   Result                          Target
 ==============  ================  ======  ==============================  ===============
-order_cpl       abc bmc3          13      PASS in 25 s                    ``formal-ci``
-order_ring      abc bmc3          24      PASS in 81 s                    ``formal-ci``
+order_cpl       abc bmc3          13      PASS in 19 s                    ``formal-ci``
+order_ring      abc bmc3          24      PASS in 39 s                    ``formal-ci``
 order_pdr       abc pdr           none    TIMEOUT after 300 s per task    ``formal``
 ==============  ================  ======  ==============================  ===============
 
