@@ -75,6 +75,7 @@ test-unit:
 	@$(RUN) unit_dma scripts/unit.sh dma dv/unit/common/tb_util_pkg.sv dv/unit/common/tb_axi_mem.sv
 	@$(RUN) unit_cpl scripts/unit.sh cpl dv/unit/common/tb_util_pkg.sv dv/unit/common/tb_axi_mem.sv \
 	  formal/slx_fv_order_cpl_props.sv formal/slx_fv_order_cpl_bind.sv
+	@$(RUN) unit_key scripts/unit.sh key
 
 test-core:
 	@scripts/core_tests.sh

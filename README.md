@@ -45,9 +45,12 @@ the canonical inverse, followed by an in-order completion record.
 - Debug window per core: halt before an update, single step, and readout of
   a, b, u, y, m, n, delta, the iteration count and the job through a
   word-serial converter that leaves the state untouched.
+- Secret jobs take their operands from the key manager port and return their
+  results there, with up to two requests open per core, one word per cycle
+  each way, and the staging and result slots cleared after every secret job.
 
-The key unit is not built yet, the debug window has no top-level tests yet,
-and the upset target is missed at W = 64. `doc/known_issues.rst` lists everything that is missing or failing.
+The upset target is missed at W = 64. `doc/known_issues.rst` lists everything
+that is missing or failing.
 
 ## Layout
 
