@@ -25,7 +25,7 @@ TOP_CONFIGS := top_w64_c1_x8:-GW=64:-GNUM_CORES=1:-GNUM_CTX=8 \
 	top_w2048_c1_x16:-GW=2048:-GNUM_CORES=1:-GNUM_CTX=16
 CORE_CONFIGS := core_w8:-GW=8 core_w16:-GW=16 core_w64:-GW=64 core_w1024:-GW=1024
 
-.PHONY: all ci lint test elab formal mutants nct perf faults synth pnr clean summary \
+.PHONY: all ci lint test elab formal formal-ci mutants nct perf faults synth pnr clean summary \
 	test-model test-unit test-core test-top results-clear
 
 all: ci
@@ -70,11 +70,12 @@ test-model:
 
 test-unit:
 	@$(RUN) unit_fifo scripts/unit.sh fifo
-	@$(RUN) unit_ring scripts/unit.sh ring
+	@$(RUN) unit_ring scripts/unit.sh ring formal/slx_fv_order_ring_props.sv formal/slx_fv_order_ring_bind.sv
 	@$(RUN) unit_stage scripts/unit.sh stage
 	@$(RUN) unit_red_loop scripts/unit.sh red_loop formal/slx_fv_red_props.sv formal/slx_fv_ctl_props.sv formal/slx_fv_red_bind.sv
 	@$(RUN) unit_dma scripts/unit.sh dma dv/unit/common/tb_util_pkg.sv dv/unit/common/tb_axi_mem.sv
-	@$(RUN) unit_cpl scripts/unit.sh cpl dv/unit/common/tb_util_pkg.sv dv/unit/common/tb_axi_mem.sv
+	@$(RUN) unit_cpl scripts/unit.sh cpl dv/unit/common/tb_util_pkg.sv dv/unit/common/tb_axi_mem.sv \
+	  formal/slx_fv_order_cpl_props.sv formal/slx_fv_order_cpl_bind.sv
 	@$(RUN) unit_key scripts/unit.sh key
 
 test-core:
@@ -85,10 +86,17 @@ test-top:
 	@JOBS=$(JOBS) scripts/top_tests.sh
 
 # PROOFS AND MUTANTS
-FORMAL_PROOFS := shift zero algebra bezout termination ct
+FORMAL_PROOFS := shift zero algebra bezout termination ct order_cpl order_ring order_pdr
 
 formal: results-clear
 	@for proof in $(FORMAL_PROOFS); do JOBS=$(JOBS) $(RUN) formal_$$proof scripts/formal.sh $$proof; done
+	@scripts/summary.sh
+
+# Proofs that finish within three minutes on two cores.
+FORMAL_CI_PROOFS := order_cpl order_ring
+
+formal-ci: results-clear
+	@for proof in $(FORMAL_CI_PROOFS); do $(RUN) formal_$$proof scripts/formal.sh $$proof; done
 	@scripts/summary.sh
 
 mutants:

@@ -63,7 +63,7 @@ Failing checks
 Proofs not closed
 -----------------
 
-``make formal`` runs six proof files, listed with their depths and times in
+``make formal`` runs nine proof files, listed with their depths and times in
 the test plan. It is not part of ``make ci`` because the constant-time proof
 takes about 45 minutes per task and the Bezout run proof about 20
 minutes. The shift, zero-detect and algebra proofs take under half a minute
@@ -87,8 +87,19 @@ each and could join ``make ci``.
   arithmetic flags from the other proofs rather than from the datapath. It
   does not cover secret jobs (with their zeroization) or a result slot or
   handshake that is not ready.
-- The ring and completion proofs with two contexts (exactly-once in-order
-  completion, abort within a bound) are not written.
+- The ordering proofs cover ``slx_cpl_reorder`` and ``slx_ring`` apart, not
+  ``slx_ring`` and the whole ``slx_cpl`` together. The result slots, the
+  write path and the notice that ``slx_cpl`` returns to the ring are modelled
+  by free inputs and are not proved.
+- Both ordering proofs are bounded (``order_cpl`` at depth 13, ``order_ring``
+  at depth 24). At depth 24 no abort can run past the 40-cycle bound, so
+  AbortEnds is not shown by ``order_ring``. With the bound set to 16 cycles
+  the same harness fails at step 21, so the true bound lies between 16 and
+  40 cycles. A run deep enough for 40 cycles has not been made.
+- ``check:formal_order_pdr``: the unbounded abc pdr runs of both harnesses
+  timed out undecided after 300 s each. ``make formal`` gives them 30 minutes,
+  which has not been run.
+
 Timing and layout
 -----------------
 

@@ -317,3 +317,60 @@ The constant-time proof leaves the arithmetic to the proofs above:
   and differ in operands, common power, swap and, in the errors task, operand
   status. Jobs are not secret, and the result slot and result handshake are
   always ready.
+
+Ordering proofs
+---------------
+
+The ordering properties are checked by bounded proofs on two harnesses, one
+per unit, because ``slx_ring`` and ``slx_cpl`` together were too large for
+the time we had.
+Both use two contexts, two credits per context and rings of two slots, so
+sequence numbers count modulo 4. Every partner is a free input held to its
+handshake rules by assumptions.
+
+- ``order_cpl`` drives ``slx_cpl_reorder`` from a producer model that hands
+  out sequence numbers in slot order and returns each one once, in any order.
+  A slot is freed only when its record leaves. The record tag carries the
+  context and sequence number, so a record read from the wrong entry is seen.
+- ``order_ring`` drives ``slx_ring`` with one core. Software posts
+  descriptors into free slots, the read DMA returns four beats per request in
+  order, and a descriptor is valid or invalid at random. The core, the error
+  path and the completion writer each answer within 2 cycles, and a notice
+  or failed record arrives only for a job that was taken.
+
+The properties sit in ``formal/slx_fv_order_cpl_props.sv`` and
+``formal/slx_fv_order_ring_props.sv``. Each is written as an immediate
+assertion under ``FORMAL`` and as concurrent SVA otherwise, and the bind
+files add the SVA form to ``unit_cpl`` and ``unit_ring``.
+
+==============================  ==========  =================================================
+Property                        Harness     Rule
+==============================  ==========  =================================================
+OutAccepted                     order_cpl   A record leaves only for an entry taken in
+OutInOrder                      order_cpl   Records leave in sequence order per context
+StoredPosted                    order_cpl   A stored expected entry is read within 4 ready
+                                            cycles (8 in simulation)
+Payload and drain               order_cpl   Each record carries its own tag, and every entry
+                                            is out after 6 quiet cycles with ready held
+PopInOrder                      order_ring  Descriptors leave the fetch buffer in sequence
+                                            order per context
+PopReserved                     order_ring  Each one has a reserved slot without a record
+AbortEnds                       order_ring  ABORTING lasts under 40 cycles (1,024 in
+                                            simulation)
+==============================  ==========  =================================================
+
+The payload and drain checks need the producer model, so they exist only in
+the harness. The unit tests bind the SVA form with the loose simulation
+bounds, because their partners stall for longer than the proof allows.
+
+==============  ================  ======  ==============================  ===============
+Proof file      Engine            Depth   Result                          Target
+==============  ================  ======  ==============================  ===============
+order_cpl       abc bmc3          13      PASS in 19 s                    ``formal-ci``
+order_ring      abc bmc3          24      PASS in 39 s                    ``formal-ci``
+order_pdr       abc pdr           none    TIMEOUT after 300 s per task    ``formal``
+==============  ================  ======  ==============================  ===============
+
+Times are wall-clock for ``make formal-ci`` on one core of the build
+machine. As a check of the harness, a copy of ``slx_cpl_reorder`` that never
+clears a present bit after its read fails ``order_cpl`` at step 11.
