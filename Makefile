@@ -25,12 +25,12 @@ TOP_CONFIGS := top_w64_c1_x8:-GW=64:-GNUM_CORES=1:-GNUM_CTX=8 \
 	top_w2048_c1_x16:-GW=2048:-GNUM_CORES=1:-GNUM_CTX=16
 CORE_CONFIGS := core_w8:-GW=8 core_w16:-GW=16 core_w64:-GW=64 core_w1024:-GW=1024
 
-.PHONY: all ci lint test elab formal formal-ci mutants nct perf faults synth pnr clean summary \
+.PHONY: all ci lint test elab formal formal-ci formal-quick mutants nct perf faults synth pnr clean summary \
 	test-model test-unit test-core test-top results-clear
 
 all: ci
 
-ci: results-clear lint test elab mutants summary
+ci: results-clear lint test elab formal-quick mutants summary
 
 $(BUILD):
 	@mkdir -p $(BUILD)
@@ -92,12 +92,13 @@ formal: results-clear
 	@for proof in $(FORMAL_PROOFS); do JOBS=$(JOBS) $(RUN) formal_$$proof scripts/formal.sh $$proof; done
 	@scripts/summary.sh
 
-# Proofs that finish within three minutes on two cores.
-FORMAL_CI_PROOFS := order_cpl order_ring
+# Proofs that finish within three minutes on two cores, run by make ci.
+FORMAL_CI_PROOFS := shift zero algebra order_cpl order_ring
 
-formal-ci: results-clear
+formal-ci: results-clear formal-quick summary
+
+formal-quick:
 	@for proof in $(FORMAL_CI_PROOFS); do $(RUN) formal_$$proof scripts/formal.sh $$proof; done
-	@scripts/summary.sh
 
 mutants:
 	@$(RUN) mutants $(PYTHON) scripts/mutants.py run --jobs $(JOBS)
