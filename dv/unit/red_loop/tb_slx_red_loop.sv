@@ -161,6 +161,43 @@ module tb_slx_red_loop
     cmd = CMD_CLEAR;
   endtask
 
+  // A readout issued in the cycle that first shows a or b at zero hides the
+  // zero flag from the second iteration command after it. The run must still
+  // hold, so the flag has to be remembered from the first one.
+  task automatic hold_after_early_read(input logic [W-1:0] x, input logic [W-1:0] y);
+    logic [3:0][NB-1:0] held;
+    int unsigned cycles;
+    @(negedge clk);
+    a0 = x;
+    b0 = y;
+    const_cmd = CONST_SHIFT;
+    cmd = CMD_HOLD;
+    @(negedge clk);
+    const_cmd = CONST_HOLD;
+    cmd = CMD_INIT;
+    @(negedge clk);
+    cmd = CMD_ITER;
+    @(negedge clk);
+    cycles = 0;
+    while (pair_value(read_word[0], read_word[1]) != 0 &&
+           pair_value(read_word[2], read_word[3]) != 0 && cycles < RunCycles) begin
+      @(negedge clk);
+      cycles++;
+    end
+    cmd = CMD_READ_AB;
+    @(negedge clk);
+    cmd = CMD_ITER;
+    repeat (2) @(negedge clk);
+    held = bezout_values();
+    repeat (8) @(negedge clk);
+    if (cycles >= RunCycles || bezout_values() != held) begin
+      errors++;
+      if (errors < 10) $display("FAIL a0 %0d b0 %0d: u y m n changed after an early readout", x, y);
+    end
+    jobs++;
+    cmd = CMD_CLEAR;
+  endtask
+
   task automatic run_job_to_zero(input logic [W-1:0] x, input logic [W-1:0] y);
     @(negedge clk);
     a0 = x;
@@ -185,11 +222,21 @@ module tb_slx_red_loop
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+
+    // zero flags in the first cycle after reset
+    if (zero_a !== 1'b0 || zero_b !== 1'b0) begin
+      errors++;
+      $display("FAIL zero flags %b %b in the first cycle after reset", zero_a, zero_b);
+    end
+
     for (int x = 1; x < (1 << W); x++) begin
       for (int y = 1; y < (1 << W); y += 2) run_job(W'(x), W'(y));
     end
     for (int x = 1; x < (1 << W); x += 17) begin
       for (int y = 1; y < (1 << W); y += 34) hold_after_read(W'(x), W'(y));
+    end
+    for (int x = 1; x < (1 << W); x += 13) begin
+      for (int y = 1; y < (1 << W); y += 26) hold_after_early_read(W'(x), W'(y));
     end
     @(negedge clk);
     $display("%0d jobs, %0d errors", jobs, errors);
