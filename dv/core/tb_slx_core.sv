@@ -408,6 +408,15 @@ module tb_slx_core
     end
   endfunction
 
+  // The CPA lanes hold no word in the first cycle after a reset, before any
+  // clock edge has loaded their pipelines.
+  function automatic void check_after_reset();
+    if (u_core.u_cpa.u_lane_a.valid_o !== 1'b0 || u_core.u_cpa.u_lane_b.valid_o !== 1'b0 ||
+        u_core.u_cpa.u_lane_a.first_o !== 1'b0 || u_core.u_cpa.u_lane_b.first_o !== 1'b0 ||
+        u_core.u_cpa.u_lane_a.last_o !== 1'b0 || u_core.u_cpa.u_lane_b.last_o !== 1'b0)
+      protocol_error("CPA lane output flags set in the first cycle after reset");
+  endfunction
+
   // RESULT SLOT
   logic [63:0] slot_image[SlotWords];
   bit slot_written[SlotWords];
@@ -1079,6 +1088,7 @@ module tb_slx_core
     #1 rst_n = 1'b0;
     repeat (ResetCycles) @(negedge clk);
     rst_n = 1'b1;
+    check_after_reset();
 
     while (!finished) begin
       @(posedge clk);
@@ -1087,6 +1097,7 @@ module tb_slx_core
         rst_n = 1'b0;
         repeat (1 + random_below(3)) @(negedge clk);
         rst_n = 1'b1;
+        check_after_reset();
         reset_request = 1'b0;
         resets_done++;
       end
