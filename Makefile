@@ -25,7 +25,7 @@ TOP_CONFIGS := top_w64_c1_x8:-GW=64:-GNUM_CORES=1:-GNUM_CTX=8 \
 CORE_CONFIGS := core_w8:-GW=8 core_w16:-GW=16 core_w64:-GW=64 core_w1024:-GW=1024
 
 .PHONY: all ci lint test elab formal mutants nct perf faults synth pnr clean summary \
-	test-model test-unit test-core test-top results-clear
+	test-model test-unit test-core test-top results-clear coverage mutant-proofs
 
 all: ci
 
@@ -90,6 +90,13 @@ formal: results-clear
 
 mutants:
 	@$(RUN) mutants $(PYTHON) scripts/mutants.py run --jobs $(JOBS)
+
+mutant-proofs:
+	@scripts/mutant_proofs.sh
+
+# COVERAGE, outside the per-landing CI
+coverage:
+	@JOBS=3 scripts/coverage.sh 90
 
 # TARGET CAMPAIGNS, outside the per-landing CI
 perf:

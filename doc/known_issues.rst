@@ -19,8 +19,7 @@ Features not built
   SLVERR unless debug is permitted and otherwise reads zero. The permission
   does not yet include the "no secret job on the selected core" term. Design
   review row 7 is untested.
-- ``make coverage`` does not exist, so line, branch and cover-point figures
-  are not measured.
+- The cover points of the test plan are not written as covergroups.
 
 Upset campaign misses
 ---------------------
@@ -53,19 +52,29 @@ fold and are not covered by the residue check.
 Failing checks
 --------------
 
-- ``check:mutants``: four of the 31 mutant rows survive their tests, and the
-  two waivers allowed are used on m04 and m16 (reasons in the table).
+- ``check:mutants``: the two waivers allowed are used on m04 and m16
+  (reasons in the table), and two rows still fail.
 
-  - m01 (``slx_ctl``, the zero-seen flag set on any command other than ITER)
-    passes every core run. No command sequence that the sequencer issues
-    seems to tell it apart, but this is not proved.
-  - m20 (``slx_cpa_lane``, reset value of an output valid flag) changes only
-    one cycle after reset, when the sweep is running. Not proved.
-  - m22 (``slx_chk``, default of the resolver valid) loads zeros in states
-    where they are never sampled. eqy did not prove it (one partition failed,
-    the SAT strategy was stopped after ten minutes).
-  - m30 (``slx_red``, reset value of the zero flag) is overwritten on the
-    first clock. Not proved at the ``slx_red`` level.
+  - m22 (``slx_chk``, default of the resolver valid) loads zeros into the
+    resolver in the idle and final states, where the next value is written
+    before it is read. ``make mutant-proofs`` runs a miter of ``slx_chk``
+    against the mutated copy, both cleared in the first cycle as the core's
+    sweep does, with invariants that tie the two copies' resolver registers
+    together in the states that read them. The base case passes, but the
+    induction step did not finish (boolector at depth 1, and bitwuzla at
+    depth 3 stopped after ten minutes), so the row is not waived.
+  - m16 (``slx_stage``) no longer finds its line, because the staging read
+    enables are now built per slot over two lines. The row fails as
+    ``line-gone``. Whether it leaves the table or is redrawn is open.
+
+  These checks kill the other former survivors:
+
+  - m01 by the case of ``unit_red_loop`` that reads a and b out in the cycle
+    that first shows a zero and then iterates again;
+  - m30 by the check of ``unit_red_loop`` on the zero flags in the first
+    cycle after reset;
+  - m20 by the check of the CPA lane flags after every reset in the core
+    testbench (``core_corners_W16_plain``).
 
 Proofs not closed
 -----------------

@@ -98,6 +98,30 @@ every W = 8 pair through ``slx_red`` and ``slx_ctl`` with the proof
 properties bound in as concurrent assertions. The ring, DMA, completion,
 staging and FIFO units have their own testbenches under ``dv/unit``.
 
+Coverage
+--------
+
+``make coverage`` builds the unit testbenches, the core testbench at W = 16
+and the top-level testbench at W = 64 with two cores, all with Verilator line
+coverage (``--coverage-line``, which also counts every arm of an ``if`` or
+``case`` as a point), into ``build/coverage``. It runs this subset:
+
+- the six unit testbenches of ``make test``;
+- the W = 16 corner set in fast mode, with aborts, with resets, with one and
+  two upsets (also at the result port) and with secret aborts, and the W = 16
+  random set in constant-time mode;
+- every W = 64 top-level test of ``dv/top/tests.list`` except ``finding2``.
+
+The data files are merged with ``verilator_coverage``, and only points in
+``rtl/`` count. Line and branch points are reported apart, and the target
+fails if either is below 90%. A point can be left out only by a line of
+``dv/coverage/exclusions.txt``, which names the file or the file and line,
+then the reason. Any failed run, missing data file or unparsed line of the
+merged report fails the target. The points that were missed are listed in
+``build/coverage/missed.txt``.
+
+The cover points of the table above are not yet written as covergroups.
+
 Planned tests
 -------------
 

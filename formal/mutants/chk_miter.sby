@@ -1,0 +1,19 @@
+[options]
+mode prove
+depth 1
+
+[engines]
+smtbmc boolector
+
+[script]
+read_slang -D FORMAL -D SLX_NO_ASSERT -I . slx_pkg.sv slx_core_pkg.sv slx_chk.sv slx_chk_mutant.sv slx_fv_chk_miter.sv --top slx_fv_chk_miter -G W=64
+prep -top slx_fv_chk_miter
+async2sync
+
+[files]
+../../rtl/common/slx_assert.svh
+../../rtl/pkg/slx_pkg.sv
+../../rtl/core/slx_core_pkg.sv
+../../rtl/core/slx_chk.sv
+../../build/mutant_proofs/slx_chk_mutant.sv
+slx_fv_chk_miter.sv

@@ -70,6 +70,8 @@ slang, Yosys with read_slang, Python 3.11 and GNU make.
 | `make test` | Model tests, unit testbenches, core vectors, top-level tests |
 | `make elab` | Yosys elaboration, fails on a latch, loop, undriven or multiply driven net |
 | `make mutants` | The mutant table run against its tests, part of `make ci` |
+| `make mutant-proofs` | SymbiYosys miters of surviving mutants against the RTL |
+| `make coverage` | Line and branch coverage of `rtl/` over unit, core and top-level tests (not part of `make ci`) |
 | `make formal` | SymbiYosys proofs at W = 8 to 16 (not part of `make ci`, see the known issues) |
 | `make perf` | Target figures on the core harness and the sustained top-level load |
 | `make faults` | Single-bit upset campaign at W = 64 and 1,024 |
