@@ -106,7 +106,7 @@ and the top-level testbench at W = 64 with two cores, all with Verilator line
 coverage (``--coverage-line``, which also counts every arm of an ``if`` or
 ``case`` as a point), into ``build/coverage``. It runs this subset:
 
-- the six unit testbenches of ``make test``;
+- the six unit testbenches of ``make test`` and the key unit testbench;
 - the W = 16 corner set in fast mode, with aborts, with resets, with one and
   two upsets (also at the result port) and with secret aborts, and the W = 16
   random set in constant-time mode;

@@ -5,7 +5,7 @@ set -uo pipefail
 target=${1:-90}
 jobs=${JOBS:-3}
 out=build/coverage
-rm -rf "$out"
+rm -rf "$out/dat" "$out"/*.log "$out"/*.vec "$out/vec"
 mkdir -p "$out/dat"
 status=0
 
@@ -57,6 +57,7 @@ builds=(
   "unit_build red_loop formal/slx_fv_red_props.sv formal/slx_fv_ctl_props.sv formal/slx_fv_red_bind.sv"
   "unit_build dma dv/unit/common/tb_util_pkg.sv dv/unit/common/tb_axi_mem.sv"
   "unit_build cpl dv/unit/common/tb_util_pkg.sv dv/unit/common/tb_axi_mem.sv"
+  "unit_build key"
   "core_build"
   "top_build"
 )
@@ -77,7 +78,7 @@ for test in $top_tests; do
 done
 
 {
-  for name in fifo ring stage red_loop dma cpl; do
+  for name in fifo ring stage red_loop dma cpl key; do
     echo "unit_$name $out/unit_$name/sim +verilator+rand+reset+2 +verilator+seed+7"
   done
   core="$out/core_w16/sim +verilator+rand+reset+2 +SEED=1"

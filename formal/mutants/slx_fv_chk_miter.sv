@@ -158,6 +158,8 @@ module slx_fv_chk_miter
       assert (state != 3'd2 || wait_count == 3'd0);
       assert (state != 3'd3 || wait_count <= 3'd1);
       assert (state != 3'd4 || wait_count <= 3'd2);
+      if ((state == 3'd1 && step >= 4'd1 && step <= 4'd5) || (state == 3'd4 && wait_count == 3'd1))
+        assert (u_original.resolve_valid1_q);
       if ((state == 3'd1 && step >= 4'd1) || state == 3'd2 || (state == 3'd3 && wait_count == 3'd0) ||
           (state == 3'd4 && wait_count >= 3'd1))
         assert (same_stage1);
