@@ -1,8 +1,6 @@
 // Seeded random numbers and the pass/fail tally of the unit testbenches.
 package tb_util_pkg;
 
-  import "DPI-C" function void exit(input int code);
-
   longint unsigned rng_state = 64'h9E37_79B9_7F4A_7C15;
   int unsigned passed = 0;
   int unsigned failed = 0;
@@ -39,10 +37,12 @@ package tb_util_pkg;
   endfunction
 
   // Prints the tally as the last line and ends the run, nonzero on a failure.
+  // The run ends through $finish or $fatal, so that a coverage build still
+  // writes its data file.
   function automatic void finish();
     $display("%0d passed, %0d failed", passed, failed);
-    $fflush();
-    exit((failed == 0 && passed > 0) ? 0 : 1);
+    if (failed == 0 && passed > 0) $finish;
+    else $fatal(1, "unit test failed");
   endfunction
 
 endpackage

@@ -115,8 +115,6 @@ module tb_slx_stage
   );
 
   // RESULT COUNTS
-  import "DPI-C" function void exit(input int code);
-
   int passed = 0;
   int failed = 0;
 
@@ -774,7 +772,8 @@ module tb_slx_stage
         read_requests, error_beats, foreign_beats, same_cycle_takes, start_with_take);
     $display("kinds: %p", kind_count);
     $display("%0d passed, %0d failed", passed, failed);
-    exit((failed != 0) ? 1 : 0);
+    if (failed != 0) $fatal(1, "tb_slx_stage failed");
+    $finish;
   end
 
 endmodule
