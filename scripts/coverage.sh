@@ -124,7 +124,7 @@ for number, text in enumerate(Path(exclusions).read_text().splitlines(), 1):
         sys.exit(f"{exclusions}:{number}: exclusion without a reason")
     excluded.add(place)
 
-lines, branches = {}, {}
+lines, branches, arms = {}, {}, {}
 source = None
 for text in Path(info).read_text().splitlines():
     if text.startswith("SF:"):
@@ -136,18 +136,30 @@ for text in Path(info).read_text().splitlines():
         hit = count not in ("-", "0")
         if not source.startswith("rtl/") or source in excluded or f"{source}:{line}" in excluded:
             continue
-        table = lines if text.startswith("DA:") else branches
-        key = (source, line, tuple(fields[1:-1]))
-        table[key] = table.get(key, False) or hit
+        if text.startswith("DA:"):
+            lines[(source, line)] = lines.get((source, line), False) or hit
+        else:
+            # Arms of one line are told apart by their order in the record.
+            arm = arms.get((source, line), 0)
+            arms[(source, line)] = arm + 1
+            branches[(source, line, arm)] = branches.get((source, line, arm), False) or hit
     elif text.startswith("end_of_record"):
         source = None
+        arms = {}
     elif not re.match(r"(TN|FN|FNDA|FNF|FNH|LF|LH|BRF|BRH):", text) and text.strip():
         sys.exit(f"unparsed line in {info}: {text}")
 
 if not lines:
     sys.exit("no RTL line points in the coverage data")
+
+# A module that no test reached has no points at all, so it fails here.
+seen = {source for source, _ in lines}
+unseen = [str(p) for p in sorted(Path("rtl").rglob("*.sv"))
+          if re.search(r"^\s*module\b", p.read_text(), re.M) and str(p) not in seen | excluded]
+if unseen:
+    sys.exit("modules without coverage data: " + " ".join(unseen))
 missed = sorted(k for k, hit in {**lines, **branches}.items() if not hit)
-Path(missed_path).write_text("".join(f"{s}:{l}\n" for s, l, _ in missed))
+Path(missed_path).write_text("".join(f"{point[0]}:{point[1]}\n" for point in missed))
 line_share = 100.0 * sum(lines.values()) / len(lines)
 branch_share = 100.0 * sum(branches.values()) / max(len(branches), 1)
 total = 100.0 * (sum(lines.values()) + sum(branches.values())) / (len(lines) + len(branches))
