@@ -61,8 +61,8 @@ Failing checks
     against the mutated copy, both cleared in the first cycle as the core's
     sweep does, with invariants that tie the two copies' resolver registers
     together in the states that read them. The base case passes, but the
-    induction step did not finish (boolector at depth 1, and bitwuzla at
-    depth 3 stopped after ten minutes), so the row is not waived.
+    induction step did not finish (boolector at depth 1 and bitwuzla at
+    depth 3 were each stopped after ten minutes), so the row is not waived.
   - m16 (``slx_stage``) no longer finds its line, because the staging read
     enables are now built per slot over two lines. The row fails as
     ``line-gone``. Whether it leaves the table or is redrawn is open.
