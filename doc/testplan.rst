@@ -117,8 +117,28 @@ The data files are merged with ``verilator_coverage``, and only points in
 fails if either is below 90%. A point can be left out only by a line of
 ``dv/coverage/exclusions.txt``, which names the file or the file and line,
 then the reason. Any failed run, missing data file or unparsed line of the
-merged report fails the target. The points that were missed are listed in
-``build/coverage/missed.txt``.
+merged report fails the target, and so does an RTL module with no coverage
+data that is not excluded.
+
+``make coverage`` gave these figures on the current RTL, with the five
+exclusions of ``dv/coverage/exclusions.txt``:
+
+========  ======================  ======
+Points    Covered                 Target
+========  ======================  ======
+Lines     2,366 of 2,433 (97.3%)  90%
+Branches  8,035 of 8,774 (91.6%)  90%
+========  ======================  ======
+
+Line points are merged over instances, but branch points are counted once
+per instance, as the merged report lists them. Most missed branch points are
+in ``slx_stage``, ``slx_fifo`` and ``slx_seq``, and
+``build/coverage/missed.txt`` lists every one.
+
+With every testbench already built, ``make coverage`` takes about 25 seconds
+on three cores. A first build takes much longer, mostly for the top-level
+testbench, whose coverage build took over half an hour on a loaded 8-core
+machine.
 
 The cover points of the table above are not yet written as covergroups.
 
