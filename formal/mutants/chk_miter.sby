@@ -1,6 +1,7 @@
 [options]
 mode prove
 depth 1
+timeout 1800
 
 [engines]
 smtbmc boolector
