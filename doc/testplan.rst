@@ -257,6 +257,50 @@ that every word sent is either routed, dropped (counted by the
 ``dropped_o`` pulses) or the word that failed its request. ``unit_cpl``
 checks the length, data and status of every secret result packet.
 
+Coverage
+--------
+
+``make coverage`` builds the unit testbenches, the core testbench at W = 16
+and the top-level testbench at W = 64 with two cores, all with Verilator line
+coverage (``--coverage-line``, which also counts every arm of an ``if`` or
+``case`` as a point), into ``build/coverage``. It runs this subset:
+
+- the six unit testbenches of ``make test`` and the key unit testbench;
+- the W = 16 corner set in fast mode, with aborts, with resets, with one and
+  two upsets (also at the result port) and with secret aborts, and the W = 16
+  random set in constant-time mode;
+- every W = 64 top-level test of ``dv/top/tests.list`` except ``finding2``.
+
+The data files are merged with ``verilator_coverage``, and only points in
+``rtl/`` count. Line and branch points are reported apart, and the target
+fails if either is below 90%. A point can be left out only by a line of
+``dv/coverage/exclusions.txt``, which names the file or the file and line,
+then the reason. Any failed run, missing data file or unparsed line of the
+merged report fails the target, and so does an RTL module with no coverage
+data that is not excluded.
+
+``make coverage`` gave these figures on the current RTL, with the five
+exclusions of ``dv/coverage/exclusions.txt``:
+
+========  ======================  ======
+Points    Covered                 Target
+========  ======================  ======
+Lines     2,366 of 2,433 (97.3%)  90%
+Branches  8,035 of 8,774 (91.6%)  90%
+========  ======================  ======
+
+Line points are merged over instances, but branch points are counted once
+per instance, as the merged report lists them. Most missed branch points are
+in ``slx_stage``, ``slx_fifo`` and ``slx_seq``, and
+``build/coverage/missed.txt`` lists every one.
+
+With every testbench already built, ``make coverage`` takes about 25 seconds
+on three cores. A first build takes much longer, mostly for the top-level
+testbench, whose coverage build took over half an hour on a loaded 8-core
+machine.
+
+The cover points of the table above are not yet written as covergroups.
+
 Proofs
 ------
 

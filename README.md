@@ -94,6 +94,8 @@ again.
 | `make test` | Model tests, unit testbenches, core vectors, top-level tests on every build of `dv/top/configs.list` |
 | `make elab` | Yosys elaboration, fails on a latch, loop, undriven or multiply driven net |
 | `make mutants` | The mutant table run against its tests, part of `make ci` |
+| `make mutant-proofs` | SymbiYosys miters of surviving mutants against the RTL |
+| `make coverage` | Line and branch coverage of `rtl/` over unit, core and top-level tests (not part of `make ci`) |
 | `make formal` | SymbiYosys proofs at W = 8 to 16 (not part of `make ci`, see the known issues) |
 | `make formal-ci` | The bounded ordering proofs `order_cpl` and `order_ring`, a few minutes in all (not yet part of `make ci`) |
 | `make perf` | Target figures on the core harness and the sustained top-level load |
