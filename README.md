@@ -35,7 +35,8 @@ the canonical inverse, followed by an in-order completion record.
   control precomputed one cycle ahead and replicated per 64-bit slice,
   delta tracking in clog2(W) + 2 bits.
 - Common power of two stripped and restored, operand swap for an even
-  stripped b0, residue checker mod 2^61 - 1 with one rerun and FAULT.
+  stripped b0, residue checker mod 2^61 - 1 with one rerun and FAULT. The
+  result words are folded again as they leave the core for the result slot.
 - Per-context rings with completion-slot and credit reservation before fetch,
   weighted round-robin, descriptor validation, abort and drain.
 - AXI4 DMA with 16-beat bursts split at 4 KiB and eight reads and eight
@@ -47,10 +48,13 @@ the canonical inverse, followed by an in-order completion record.
   word-serial converter that leaves the state untouched.
 - Secret jobs take their operands from the key manager port and return their
   results there, with up to two requests open per core, one word per cycle
-  each way, and the staging and result slots cleared after every secret job.
+  each way. The core, the staging slot and the result slot are cleared after
+  every secret job in a fixed number of cycles.
 
-The upset target is missed at W = 64. `doc/known_issues.rst` lists everything
-that is missing or failing.
+This is not a release. No unit has been through the layout flow, the
+gate-level run shows an X on the AXI write valids, and `make ci` has not
+been shown to fit 60 minutes on two cores. `doc/known_issues.rst` lists
+everything that is missing or failing.
 
 ## Layout
 
@@ -64,8 +68,9 @@ that is missing or failing.
 
 ## Running
 
-The test command is `make ci`, which runs `lint`, `test`, `elab` and
-`mutants` and ends with a line of passed and failed checks. A failing check
+The test command is `make ci`, which runs `lint`, `test`, `elab`, the quick
+proofs of `make formal-ci` and `mutants`, and ends with a line of passed and
+failed checks. A failing check
 that `doc/known_issues.rst` names is reported there and does not fail the
 run. It needs Verilator 5, slang, Yosys with read_slang, Python 3.11 and GNU
 make.
@@ -96,8 +101,8 @@ again.
 | `make mutants` | The mutant table run against its tests, part of `make ci` |
 | `make mutant-proofs` | SymbiYosys miters of surviving mutants against the RTL |
 | `make coverage` | Line and branch coverage of `rtl/` over unit, core and top-level tests (not part of `make ci`) |
-| `make formal` | SymbiYosys proofs at W = 8 to 16 (not part of `make ci`, see the known issues) |
-| `make formal-ci` | The bounded ordering proofs `order_cpl` and `order_ring`, a few minutes in all (not yet part of `make ci`) |
+| `make formal` | Every SymbiYosys proof at W = 8 to 16, up to an hour per proof (not part of `make ci`) |
+| `make formal-ci` | The proofs that finish in minutes (shift, zero, algebra, order_cpl, order_ring), part of `make ci` |
 | `make perf` | Target figures on the core harness and the sustained top-level load |
 | `make faults` | Single-bit upset campaign at W = 64 and 1,024 |
 | `make nct` | Constant-time bound study (exhaustive and adversarial) |
@@ -139,13 +144,14 @@ and no result backpressure.
 | Constant-time update cycles N_ct(w) | at most 1.75*w | floor(1.75*w): 14, 448, 1,792 at w = 8, 256, 1,024 | `make perf`, `make nct` |
 | Core busy, 8 contexts x 16 jobs, 150 to 300 cycles latency, stalls on every AXI channel, W = 1,024, two cores | at least 90% | 99.6% and 99.6% in steady state | `make perf` |
 | Model fast-mode mean at w = 1,024 (model figure) | at most 1.3*w | 1.102*w | `make nct` |
-| Iteration path, `slx_core` W = 1,024, slow corner, before placement | 1,739 ps | 1,195 ps | `make synth` |
+| Iteration path, `slx_core` W = 1,024, slow corner, before placement (RTL before the late-select rewrite, zeroization and debug readout) | 1,739 ps | 1,195 ps, not rerun since | `make synth` |
 | `slx_ctl` control path, same run | 1,739 ps | 1,186 ps | `make synth` |
 | Worst setup slack, `slx_top` W = 128 one core (209,972 cells, RTL before the key unit), slow corner, before placement | at least 0 | +67.1 ps, no failing endpoint | `make synth` |
 | Layout, every unit at its `make pnr` size: routed, no router DRC, setup slack at WC and hold slack at BC | all routed, 0 violations, at least 0 | not met: `slx_core` is 74,156 cells at W = 64, `slx_regs` stopped in detailed routing, the other units not run (see the known issues) | `make pnr` |
 | Gate-level `slx_top` W = 128 from X (RTL before the key unit): control outputs known, one XGCD job | known, job passes | not met: known through reset, then `m_axi_awvalid_o` X about 50 cycles after the doorbell | `make pnr` |
-| Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 99.84% (625 of 626) | `make faults` |
-| Same at W = 64 | at least 99% | 98.66% (295 of 299), missed | `make faults` |
+| Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 100.00% (663 of 663) | `make faults` |
+| Same at W = 64 | at least 99% | 99.38% (319 of 321) | `make faults` |
+| Line and branch coverage of `rtl/`, unit, core and top-level subset | at least 90% | 97.3% of lines, 91.6% of branches | `make coverage` |
 
 The constant-time bound study (`make nct`) runs every pair exhaustively up to
 w = 8 in its quick form and to w = 12 in full, and an annealing search at 16
