@@ -46,8 +46,10 @@ fold and are not covered by the residue check.
 Failing checks
 --------------
 
-- ``check:mutants``: the two waivers allowed are used on m04 and m16
-  (reasons in the table), and two rows still fail.
+- ``check:mutants``: one row still fails. One waiver is used, on m04
+  (reason in the table). Rows m08 (``slx_regs``) and m16 (``slx_stage``) left
+  the table because their lines are gone: the halt bit is now kept per core,
+  and the staging read enables are built per slot.
 
   - m22 (``slx_chk``, default of the resolver valid) loads zeros into the
     resolver in the idle and final states, where the next value is written
@@ -57,9 +59,6 @@ Failing checks
     together in the states that read them. The base case passes, but the
     induction step did not finish (boolector at depth 1 and bitwuzla at
     depth 3 were each stopped after ten minutes), so the row is not waived.
-  - m16 (``slx_stage``) no longer finds its line, because the staging read
-    enables are now built per slot over two lines. The row fails as
-    ``line-gone``. Whether it leaves the table or is redrawn is open.
 
   These checks kill the other former survivors:
 
@@ -76,8 +75,9 @@ Proofs not closed
 ``make formal`` runs nine proof files, listed with their depths and times in
 the test plan. It is not part of ``make ci`` because the constant-time proof
 takes about 45 minutes per task and the Bezout run proof about 20
-minutes. The shift, zero-detect and algebra proofs take under half a minute
-each and could join ``make ci``.
+minutes. The shift, zero-detect and algebra proofs and the two bounded
+ordering proofs run in ``make ci`` through ``make formal-ci`` (93 s in all on
+a loaded machine).
 
 - The Bezout identities are not asserted in a proof that closes. They follow
   from the start state, the step tasks, the run proof and the algebra proof by
