@@ -141,8 +141,9 @@ hold slack at either corner. These checks fail or have not run:
   it cannot be placed and routed on our machines. W = 64 is the smallest
   build width. The next step is to lay out its own units (``slx_red``,
   ``slx_ctl``, ``slx_cpa``, ``slx_chk``, ``slx_seq``) one at a time.
-- ``check:pnr_slx_regs``: the run was stopped in detailed routing, after its
-  first pass with 5,177 violations open, so no final figure exists.
+- ``check:pnr_slx_regs``: the run was stopped after 80 minutes of detailed
+  routing, in its second pass with 4,104 violations open, so no final figure
+  exists.
   After global routing the worst setup slack at WC was -5.7 ps (total
   -7.4 ps) on the recovery path from ``rst_ni``, and hold was repaired. The
   flow met hold on ``rst_ni`` (20 ps minimum input delay) with a chain of
