@@ -416,5 +416,6 @@ order_pdr       abc pdr           none    TIMEOUT after 300 s per task    ``form
 ==============  ================  ======  ==============================  ===============
 
 Times are wall-clock for ``make formal-ci`` on one core of the build
-machine. As a check of the harness, a copy of ``slx_cpl_reorder`` that never
+machine. ``make ci`` runs ``make formal-ci``, which also holds the shift,
+zero-detect and algebra proofs. As a check of the harness, a copy of ``slx_cpl_reorder`` that never
 clears a present bit after its read fails ``order_cpl`` at step 11.
