@@ -96,10 +96,9 @@ each and could join ``make ci``.
 - The ring and completion proofs with two contexts (exactly-once in-order
   completion, abort within a bound) are not written.
 - The figures in the test plan were measured before the debug logic reached
-  the core. On the RTL with it, shift, zero, algebra and the Bezout run and
-  hold tasks pass again, and termination passes in cases 0 to 4 and 6. The
-  constant-time proof, the Bezout step tasks and termination cases 5 and 7
-  have not been rerun on it.
+  the core. On the RTL with it, shift, zero, algebra, the Bezout run and hold
+  tasks and all eight termination cases pass again. The constant-time proof
+  and the Bezout step tasks have not been rerun on it.
 Timing and layout
 -----------------
 
