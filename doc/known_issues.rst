@@ -109,6 +109,10 @@ a loaded machine).
 - ``check:formal_order_pdr``: the unbounded abc pdr runs of both harnesses
   timed out undecided after 300 s each. ``make formal`` gives them 30 minutes,
   which has not been run.
+- The figures in the test plan were measured before the debug logic reached
+  the core. On the RTL with it, shift, zero, algebra, the Bezout run and hold
+  tasks and all eight termination cases pass again. The constant-time proof
+  and the Bezout step tasks have not been rerun on it.
 
 Timing and layout
 -----------------
