@@ -68,14 +68,18 @@ test-model:
 	@$(RUN) model_unit bash -c 'cd dv/model && $(PYTHON) -m unittest -q test_model'
 	@$(RUN) nct_quick $(PYTHON) dv/model/nct_study.py --quick
 
+# One line per check, because scripts/mutants.py takes a check's command from
+# the dry run of make test.
+CPL_UNIT_FILES := dv/unit/common/tb_util_pkg.sv dv/unit/common/tb_axi_mem.sv \
+	formal/slx_fv_order_cpl_props.sv formal/slx_fv_order_cpl_bind.sv
+
 test-unit:
 	@$(RUN) unit_fifo scripts/unit.sh fifo
 	@$(RUN) unit_ring scripts/unit.sh ring formal/slx_fv_order_ring_props.sv formal/slx_fv_order_ring_bind.sv
 	@$(RUN) unit_stage scripts/unit.sh stage
 	@$(RUN) unit_red_loop scripts/unit.sh red_loop formal/slx_fv_red_props.sv formal/slx_fv_ctl_props.sv formal/slx_fv_red_bind.sv
 	@$(RUN) unit_dma scripts/unit.sh dma dv/unit/common/tb_util_pkg.sv dv/unit/common/tb_axi_mem.sv
-	@$(RUN) unit_cpl scripts/unit.sh cpl dv/unit/common/tb_util_pkg.sv dv/unit/common/tb_axi_mem.sv \
-	  formal/slx_fv_order_cpl_props.sv formal/slx_fv_order_cpl_bind.sv
+	@$(RUN) unit_cpl scripts/unit.sh cpl $(CPL_UNIT_FILES)
 	@$(RUN) unit_key scripts/unit.sh key
 
 test-core:

@@ -43,14 +43,35 @@ The campaign covers the core's flops only. The result RAM of ``slx_cpl`` and
 its read path to the AXI write data and the key port come after the port
 fold and are not covered by the residue check.
 
+CI run time
+-----------
+
+``make ci`` must finish within 60 minutes on two cores. It does not. Run
+under ``taskset -c 0,1`` with ``JOBS=2`` on an 8-core machine whose other six
+cores ran ``.ci/run`` at the same time, lint, test, elab and the quick proofs
+took 38 minutes, and the 39 mutant rows, which took about 20 minutes on six
+cores, had not finished after 10 more, so the whole run is expected to take
+about 100 minutes. The W = 64 top-level testbench is already built without
+optimization, and the wide builds compile their initialization code without
+it. A mutant of a core row reruns every core run at its width, and each row
+rebuilds its testbench. Moving ``mutants`` out of ``make ci``, or running only
+the rows whose files a change touches, would bring the rest under 60
+minutes. That is for the issue author to decide.
+
 Failing checks
 --------------
 
-- ``check:mutants``: one row still fails. One waiver is used, on m04
-  (reason in the table). Rows m08 (``slx_regs``) and m16 (``slx_stage``) left
-  the table because their lines are gone: the halt bit is now kept per core,
-  and the staging read enables are built per slot.
+- ``check:mutants``: three of the 39 rows survive their tests, and one
+  waiver is used, on m04 (reason in the table). Rows m08 (``slx_regs``) and
+  m16 (``slx_stage``) left the table because their lines are gone: the halt
+  bit is now kept per core, and the staging read enables are built per slot.
 
+  - m01 and m06 (``slx_ctl``, the zero-seen flag set on a command other than
+    ITER, and never set) pass ``unit_red_loop``. The case that killed m01
+    was written before the zero flag was aligned to updates for the debug
+    halt. Since then the lagged zero flag stays high through the holds that
+    follow the zero, so the zero-seen flag may be redundant and both faults
+    equivalent. This is not proved.
   - m22 (``slx_chk``, default of the resolver valid) loads zeros into the
     resolver in the idle and final states, where the next value is written
     before it is read. ``make mutant-proofs`` runs a miter of ``slx_chk``
@@ -60,14 +81,10 @@ Failing checks
     induction step did not finish (boolector at depth 1 and bitwuzla at
     depth 3 were each stopped after ten minutes), so the row is not waived.
 
-  These checks kill the other former survivors:
-
-  - m01 by the case of ``unit_red_loop`` that reads a and b out in the cycle
-    that first shows a zero and then iterates again;
-  - m30 by the check of ``unit_red_loop`` on the zero flags in the first
-    cycle after reset;
-  - m20 by the check of the CPA lane flags after every reset in the core
-    testbench (``core_corners_W16_plain``).
+  These checks kill former survivors: m30 by the check of ``unit_red_loop``
+  on the zero flags in the first cycle after reset, and m20 by the check of
+  the CPA lane flags after every reset in the core testbench
+  (``core_corners_W16_plain``).
 
 Proofs not closed
 -----------------

@@ -75,23 +75,13 @@ that `doc/known_issues.rst` names is reported there and does not fail the
 run. It needs Verilator 5, slang, Yosys with read_slang, Python 3.11 and GNU
 make.
 
-We timed `make ci` once on two cores (`taskset -c 0,1 env JOBS=2 make ci`)
-on a shared 8-core machine whose load average stayed near 25, so the figures
-are pessimistic. The run took 101 minutes of wall time and 109 minutes of CPU
-time, which is about 55 minutes on two idle cores. The W = 64 top-level
-testbench has since been built unoptimized (59 s of CPU time for one build
-instead of 93 s). With 4 such builds in `test` and 15 in `mutants` this
-should save about 9 minutes of CPU time, but the whole run has not been timed
-again.
-
-| Part | Wall time on two loaded cores |
-|---|---|
-| `lint` | 4 min |
-| `test`, model and unit testbenches | 5 min |
-| `test`, core vectors | 15 min |
-| `test`, top level (9 builds, 69 runs) | 29 min, of which the builds took 27 |
-| `elab` | 1 min |
-| `mutants` | 48 min |
+`.ci/run` on a clean clone, pinned to six cores of an 8-core machine
+(`taskset -c 2-7`), took 31 minutes (1,853 s), of which `mutants` took about
+20. At the same time `make ci` ran on the other two cores
+(`taskset -c 0,1`, `JOBS=2`): lint, test, elab and the quick proofs took 38
+minutes and the mutant rows had not finished after another 10, so on two
+cores the whole run takes well over the 60 minutes it should. The known
+issues give the figures.
 
 | Target | What it runs |
 |---|---|
