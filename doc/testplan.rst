@@ -106,10 +106,31 @@ Reset in a secret job (finding 6)                  key_reset_sweep  stream cut, 
 SLVERR beside a secret job                         key_slverr       last beat of A and of B while the secret job runs
 Secret constant-time timing (finding 5)            key_ct           zero, not invertible, both even, above w, all ones
 Debug permission with secret jobs (finding 7)      key_debug        every slot secret, halt then a secret job
+Stale key word on a reissued ID                    key_stale        timeout and abort, word in the packet's last cycle
+Halt against secret dispatch                       key_halt_race    halt offset swept over doorbell to key request
 Interrupt coalescing by count and timeout          irq              count 0 and 1, timeout 0, count first, timer first
 Interrupt flag, mask, W1C and error bit            irq              flag restarts the count, rejected job counts, mask, error
 Records of one context reordered across cores      reorder          long constant-time job, short jobs on the other core
 =================================================  ===============  ==========================================================
+
+The cover points are covergroups in ``dv/top/slx_tb_cover.svh``, with
+plain bins and crosses only. They sample the testbench's own view: register
+and memory handshakes at the ports, and the records, key result packets,
+dropped key words and interrupt events that the scoreboards and models see.
+
+Two tests check orderings of the interface specification at the ports:
+
+- In ``key_stale`` the key manager model puts a word with the ID of an ended
+  request on the stream in the cycle that the request's result packet ends,
+  and it keeps taking requests while that word waits. The requests end by
+  KEY_TIMEOUT or by an abort, with served jobs queued behind them. No request
+  may carry the ID while the word waits, KEY_DROPPED must count the word, and
+  every queued job must return its own result or KEY_ERROR.
+- In ``key_halt_race`` every other core is halted, and the halt of core 0 is
+  written at each offset from just before the doorbell of a secret job to
+  four cycles past its key request. A halt answered OKAY must hold, DBG_CTRL
+  must read it and DBG_STATUS must be answered, and the job sends no key
+  request until the halt is cleared. A refused halt leaves no halt bit.
 
 ``dv/top/tests.list`` holds one run per line as the test name, the build
 width and, for ``reorder``, the least number of cores. Every line runs with

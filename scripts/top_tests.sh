@@ -3,7 +3,8 @@
 # With no argument every build of dv/top/configs.list runs. NUM_CORES runs
 # dv/top/tests.list alone with that many cores and eight contexts. A check is
 # named top_TEST_cCORES_wW, with _xN added when the build has N contexts
-# other than eight.
+# other than eight. TOP_SEED picks the seed of the random initial state
+# (default 1), and a run with another seed adds _sSEED to the check name.
 set -uo pipefail
 jobs=${JOBS:-$(nproc)}
 tests=dv/top/tests.list
@@ -83,6 +84,8 @@ run_one() {
   local name=$1 w=$2 test=$3 limit=$4
   local dir=build/top/$name
   local cases=dv/tests/cases/top_$test.txt
+  local log=$dir/$test.log
+  [ "$TOP_SEED" = 1 ] || log=$dir/${test}_s$TOP_SEED.log
   local source=()
   [ -f "$cases" ] && source=(--jobs "$cases")
   [ -x "$dir/sim" ] || { echo "no simulator in $dir"; return 1; }
@@ -95,14 +98,17 @@ run_one() {
   else
     cp "$dir/$test.all" "$dir/$test.vec"
   fi
-  timeout "$TOP_TIME_LIMIT" "$dir/sim" +TEST="$test" +VECTORS="$dir/$test.vec" +SEED=1 +verilator+seed+1 \
-    +verilator+rand+reset+2 >"$dir/$test.log" 2>&1
-  grep -q "^TEST $test PASS" "$dir/$test.log"
+  timeout "$TOP_TIME_LIMIT" "$dir/sim" +TEST="$test" +VECTORS="$dir/$test.vec" +SEED=1 +verilator+seed+"$TOP_SEED" \
+    +verilator+rand+reset+2 >"$log" 2>&1
+  grep -q "^TEST $test PASS" "$log"
 }
 export -f run_one
 export TOP_TIME_LIMIT=$time_limit
+export TOP_SEED=${TOP_SEED:-1}
+suffix=
+[ "$TOP_SEED" = 1 ] || suffix=_s$TOP_SEED
 
 # Runs go widest first, so the long ones do not trail at the end.
 xargs -P "$jobs" -L 1 bash -c \
-  'scripts/run_check.sh "top_${4}_$0" bash -c "run_one $0 $1 $4 $5"' <build/top/runs.txt
+  'scripts/run_check.sh "top_${4}_$0'"$suffix"'" bash -c "run_one $0 $1 $4 $5"' <build/top/runs.txt
 exit 0

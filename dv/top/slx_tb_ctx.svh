@@ -204,6 +204,7 @@ class slx_tb_ctx;
     job = pending.pop_front();
     job.seen_status = status;
     completed.push_back(job);
+    note_cover(job, status, index, phase, flags[0]);
     where = job.describe();
 
     // order, identity, flags
@@ -214,7 +215,7 @@ class slx_tb_ctx;
     if (flags != {phase, 5'h0, job.control[5], 1'b0})
       slx_tb_error($sformatf("%s: flags %h, expected phase %0d secret %0d", where, flags, phase, job.control[5]));
     if (job.any_status) return;
-    if (job.may_abort && status == ST_ABORTED) begin
+    if ((job.may_abort && status == ST_ABORTED) || (job.may_key_error && status == ST_KEY_ERROR)) begin
       if (tag != job.exp_tag) slx_tb_error($sformatf("%s: tag %h, expected %h", where, tag, job.exp_tag));
       return;
     end
@@ -257,6 +258,23 @@ class slx_tb_ctx;
       slx_tb_error($sformatf("%s: operand or result buffer accessed", where));
   endfunction
 
+  // Record as the covergroups take it, with the operand corners of its job.
+  function void note_cover(slx_tb_job job, int unsigned status, int unsigned index, bit phase, bit rerun);
+    slx_tb_big_t ones = (slx_tb_big_t'(1) << job.width) - 1;
+    bit [31:0] ring = {
+      12'h0, cq_log2[3:0], sq_log2[3:0], rerun, phase, index == 2 * sq_size() - 1, index >= sq_size(), status[7:0]
+    };
+    bit [31:0] corners = {
+      27'h0,
+      job.b[0] == 1'b0,
+      job.swap,
+      job.a == ones || job.b == ones,
+      job.a == 1 || job.b == 1,
+      job.a == job.b && job.a != 0
+    };
+    slx_tb_cover_note(COVER_RECORD, job.control, ring, corners, {job.width[15:0], job.power[15:0]});
+  endfunction
+
   // Record write seen on the bus, before its data.
   function void record_write(bit [63:0] address, int unsigned beats);
     bit [63:0] expected = cq_base + 16 * (on_bus % cq_size());
@@ -266,6 +284,7 @@ class slx_tb_ctx;
                    "ctx %0d record %0d written at %h (%0d beats), expected %h", id, on_bus, address, beats, expected));
     if (on_bus >= released + cq_size())
       slx_tb_error($sformatf("ctx %0d record %0d overwrites a slot software still holds", id, on_bus));
+    slx_tb_cover_note(COVER_CQ_FILL, on_bus - released, cq_size());
     if (position < pending.size()) begin
       slx_tb_job job = pending[position];
       job.record_cycle = slx_tb_cycle;

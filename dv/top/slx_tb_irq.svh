@@ -59,7 +59,10 @@
   function void coal_timers(longint unsigned now);
     if (coal_timeout == 0) return;
     for (int unsigned c = 0; c < env.num_ctx; c++)
-    if (coal_pending[c] != 0 && coal_first[c] + coal_timeout <= now) raise(c, coal_first[c] + coal_timeout);
+    if (coal_pending[c] != 0 && coal_first[c] + coal_timeout <= now) begin
+      slx_tb_cover_note(COVER_IRQ, 2, coal_limit, coal_timeout, irq_enable[c]);
+      raise(c, coal_first[c] + coal_timeout);
+    end
   endfunction
 
   // Applies the rule to the record responses logged up to the given cycle.
@@ -85,7 +88,10 @@
         flag = coal_flags[c].size() != 0 ? coal_flags[c].pop_front() : 1'b0;
         coal_pending[c]++;
         if (coal_pending[c] == 1) coal_first[c] = entry.cycle;
-        if (flag || coal_pending[c] >= coal_limit) raise(c, entry.cycle);
+        if (flag || coal_pending[c] >= coal_limit) begin
+          slx_tb_cover_note(COVER_IRQ, flag ? 1 : 0, coal_limit, coal_timeout, irq_enable[c]);
+          raise(c, entry.cycle);
+        end
       end
     end
     coal_timers(now);

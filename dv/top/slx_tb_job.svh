@@ -39,6 +39,7 @@ class slx_tb_job;
   bit untouched;  // result area must keep its fill
   bit no_access;  // no operand or result access at all
   bit may_abort;  // ABORTED is accepted in place of the real status
+  bit may_key_error;  // KEY_ERROR is accepted in place of the real status
   bit may_skip;  // the job may end without a record (abort, ERROR)
   bit any_status;  // status not predicted, the record is still checked for order
 

@@ -20,6 +20,7 @@ typedef struct {
   bit last;
   bit error;
   bit drop;  // the engine must accept and drop this word
+  bit stale;  // presented for a request the engine has ended, held until taken
 } slx_tb_key_word_t;
 
 // What the key manager does for one request and what it must get back.
@@ -32,6 +33,8 @@ class slx_tb_key_plan;
   bit may_abort;  // ABORTED is accepted in place of status
   bit optional;  // the job may end before its request is sent
   int latency = -1;  // cycles to the first word, drawn from the model's range when negative
+  bit stale;  // present one more word in the cycle the result packet ends
+  bit may_key_error;  // KEY_ERROR is accepted in place of status
   slx_tb_key_request request;
 endclass
 
@@ -51,6 +54,7 @@ class slx_tb_key_request;
   longint unsigned first_out;
   longint unsigned last_out;
   bit closed;
+  bit stale_sent;
 endclass
 
 class slx_tb_key;
@@ -78,6 +82,10 @@ class slx_tb_key;
   int unsigned cut;  // requests open when reset came
   int unsigned withdrawn;
   int unsigned most_open;
+  int unsigned stale_sent;  // stale words presented
+  int unsigned stale_waited;  // stale words that stayed on the stream for a cycle or more
+  int unsigned stale_beside;  // requests issued while a stale word waited
+  int stale_id = -1;  // ID of the stale word on the stream in the cycle just ended
 
   // IN FLIGHT
   bit in_driven;
@@ -156,7 +164,7 @@ class slx_tb_key;
   endfunction
 
   function void inject_unknown(int unsigned count);
-    repeat (count) extra.push_back('{-1, {rng.next32(), rng.next32()}, rng.chance(50), 1'b0, 1'b1});
+    repeat (count) extra.push_back('{-1, {rng.next32(), rng.next32()}, rng.chance(50), 1'b0, 1'b1, 1'b0});
   endfunction
 
   function int unsigned open_count();
@@ -178,6 +186,13 @@ class slx_tb_key;
     foreach (plans[handle][i])
     if (!plans[handle][i].optional)
       slx_tb_error($sformatf("no key request for handle %h (%s)", handle, plans[handle][i].job.describe()));
+    if (stale_sent != 0)
+      slx_tb_note($sformatf(
+                  "key port: %0d stale words, %0d waited a cycle or more, %0d requests issued while one waited",
+                  stale_sent,
+                  stale_waited,
+                  stale_beside
+                  ));
     slx_tb_note($sformatf(
                 "key port: %0d requests, %0d withdrawn, at most %0d open, %0d words dropped, %0d AXI write beats and %0d register reads watched for %0d secret words",
                 requests.size(),
@@ -242,6 +257,7 @@ class slx_tb_key;
     in_owner  = null;
     req_held  = 0;
     out_held  = 0;
+    stale_id  = -1;
   endfunction
 
   function void drive_idle();
@@ -266,6 +282,7 @@ class slx_tb_key;
     request.raised = req_raised;
     request.accepted = slx_tb_cycle;
     if (open[request.id] != null) slx_tb_error($sformatf("key request ID %0d reused while open", request.id));
+    if (stale_id >= 0) stale_beside++;
     if (!plans.exists(request.handle) || plans[request.handle].size() == 0) begin
       slx_tb_error($sformatf("key request ID %0d for handle %h without a secret job", request.id, request.handle));
       plan = new();
@@ -284,22 +301,24 @@ class slx_tb_key;
 
     // operand stream of the plan
     case (plan.mode)
-      KEY_SERVE: foreach (data[i]) request.stream.push_back('{request.id, data[i], i == total - 1, 1'b0, 1'b0});
+      KEY_SERVE: foreach (data[i]) request.stream.push_back('{request.id, data[i], i == total - 1, 1'b0, 1'b0, 1'b0});
       KEY_ERROR_STOP, KEY_ERROR_ON, KEY_EARLY_STOP, KEY_EARLY_ON: begin
         bit error = plan.mode inside {KEY_ERROR_STOP, KEY_ERROR_ON};
         bit goes_on = plan.mode inside {KEY_ERROR_ON, KEY_EARLY_ON};
-        for (int unsigned i = 0; i < plan.at; i++) request.stream.push_back('{request.id, data[i], 1'b0, 1'b0, 1'b0});
-        request.stream.push_back('{request.id, data[plan.at], !goes_on || !error, error, 1'b0});
+        for (int unsigned i = 0; i < plan.at; i++)
+        request.stream.push_back('{request.id, data[i], 1'b0, 1'b0, 1'b0, 1'b0});
+        request.stream.push_back('{request.id, data[plan.at], !goes_on || !error, error, 1'b0, 1'b0});
         if (goes_on)
           for (int unsigned i = plan.at + 1; i < total; i++)
-          request.stream.push_back('{request.id, data[i], i == total - 1, 1'b0, 1'b1});
+          request.stream.push_back('{request.id, data[i], i == total - 1, 1'b0, 1'b1, 1'b0});
       end
       KEY_NO_LAST: begin
-        foreach (data[i]) request.stream.push_back('{request.id, data[i], 1'b0, 1'b0, 1'b0});
-        request.stream.push_back('{request.id, {rng.next32(), rng.next32()}, 1'b1, 1'b0, 1'b1});
+        foreach (data[i]) request.stream.push_back('{request.id, data[i], 1'b0, 1'b0, 1'b0, 1'b0});
+        request.stream.push_back('{request.id, {rng.next32(), rng.next32()}, 1'b1, 1'b0, 1'b1, 1'b0});
       end
       KEY_PARTIAL:
-      for (int unsigned i = 0; i < plan.at; i++) request.stream.push_back('{request.id, data[i], 1'b0, 1'b0, 1'b0});
+      for (int unsigned i = 0; i < plan.at; i++)
+      request.stream.push_back('{request.id, data[i], 1'b0, 1'b0, 1'b0, 1'b0});
       default: ;
     endcase
     request.due = slx_tb_cycle +
@@ -317,7 +336,8 @@ class slx_tb_key;
     string where;
     if (job == null) return;
     where = $sformatf("%s: key result ID %0d", job.describe(), request.id);
-    expected = plan.may_abort && request.status == ST_ABORTED ? ST_ABORTED : plan.status;
+    expected = plan.may_abort && request.status == ST_ABORTED ? ST_ABORTED :
+        plan.may_key_error && request.status == ST_KEY_ERROR ? ST_KEY_ERROR : plan.status;
     if (request.status != expected) begin
       slx_tb_error($sformatf("%s status %h, expected %h", where, request.status, expected));
       return;
@@ -341,6 +361,9 @@ class slx_tb_key;
     request.closed   = 1;
     open[request.id] = null;
     check_packet(request);
+    if (request.plan.job != null)
+      slx_tb_cover_note(COVER_KEY_PACKET, request.plan.mode, request.status, request.plan.job.control,
+                        request.packet.size() == 1);
 
     // words still to come for this ID become words of a closed ID
     if (in_driven && in_owner == request) begin
@@ -355,7 +378,7 @@ class slx_tb_key;
     end
     request.stream.delete();
     for (int unsigned i = 0; i < request.plan.late; i++)
-    extra.push_back('{request.id, {rng.next32(), rng.next32()}, i + 1 == request.plan.late, 1'b0, 1'b1});
+    extra.push_back('{request.id, {rng.next32(), rng.next32()}, i + 1 == request.plan.late, 1'b0, 1'b1, 1'b0});
   endfunction
 
   function void take_result(bit [76:0] fields);
@@ -377,12 +400,18 @@ class slx_tb_key;
 
   // EDGE PROCESSING
   function void sample ();
+    // an ID is never issued while a word of its ended request waits on the stream
+    stale_id = in_driven && in_word.stale ? in_word.id : -1;
+    if (stale_id >= 0 && vif.req_valid_q && vif.req_q[41:38] == stale_id)
+      slx_tb_error($sformatf("key request with ID %0d issued while a stale word with that ID waits", stale_id));
+    if (stale_id >= 0 && !vif.in_fire_q) stale_waited++;
     if (out_held && (!vif.out_valid_q || vif.out_q != out_last))
       slx_tb_error("key result word changed or dropped before ready");
     // a request may be withdrawn only by an abort or a timeout
     if (req_held && vif.req_valid_q && vif.req_q != req_last) slx_tb_error("key request changed before ready");
     if (req_held && !vif.req_valid_q) begin
       withdrawn++;
+      slx_tb_cover_note(COVER_KEY_WITHDRAW, aborting);
       if (!aborting && slx_tb_cycle - req_raised < timeout)
         slx_tb_error($sformatf("key request withdrawn after %0d cycles without an abort", slx_tb_cycle - req_raised));
     end
@@ -399,7 +428,10 @@ class slx_tb_key;
         in_owner.sent++;
         in_owner.in_cycles.push_back(slx_tb_cycle);
       end
-      if (in_word.drop) dropped++;
+      if (in_word.drop) begin
+        dropped++;
+        slx_tb_cover_note(COVER_KEY_DROP, in_word.last, in_word.error, open_count());
+      end
       in_driven = 0;
       in_owner  = null;
     end
@@ -438,7 +470,23 @@ class slx_tb_key;
     end
   endfunction
 
+  // The stale word goes on the stream in the cycle that the final word of the
+  // request's result packet is taken, the latest cycle the rule allows.
+  function void present_stale();
+    slx_tb_key_request request;
+    if (in_driven || !vif.out_valid || !vif.out_last || !vif.out_ready) return;
+    request = open[vif.out_id];
+    if (request == null || !request.plan.stale || request.stale_sent) return;
+    request.stale_sent = 1;
+    stale_sent++;
+    in_owner  = null;
+    in_word   = '{request.id, {rng.next32(), rng.next32()}, 1'b0, 1'b0, 1'b1, 1'b1};
+    in_driven = 1;
+  endfunction
+
   function void drive();
+    vif.out_ready = !rng.chance(out_stall);
+    present_stale();
     if (!in_driven) choose_word();
     vif.in_valid = in_driven;
     vif.in_id    = in_driven ? 4'(in_word.id) : '0;
@@ -446,9 +494,9 @@ class slx_tb_key;
     vif.in_last  = in_driven && in_word.last;
     vif.in_error = in_driven && in_word.error;
 
-    // no request is taken while a word for a closed ID is on the stream
-    vif.req_ready = !(in_driven && in_owner == null) && extra.size() == 0 && !rng.chance(req_stall);
-    vif.out_ready = !rng.chance(out_stall);
+    // No request is taken while a word for a closed ID is on the stream, except
+    // a stale word, which tests that the engine keeps the ID out of use.
+    vif.req_ready = !(in_driven && in_owner == null && !in_word.stale) && extra.size() == 0 && !rng.chance(req_stall);
   endfunction
 
   task run();

@@ -29,6 +29,8 @@ class slx_tb_key_tests extends slx_tb_tests;
       "key_slverr": test_key_slverr();
       "key_ct": test_key_ct();
       "key_debug": test_key_debug();
+      "key_stale": test_key_stale();
+      "key_halt_race": test_key_halt_race();
       default: slx_tb_error($sformatf("unknown key test %s", name));
     endcase
     key.finish();
@@ -757,6 +759,158 @@ class slx_tb_key_tests extends slx_tb_tests;
     if (env.num_cores == 1 && plan.request != null)
       slx_tb_error("key_debug: a secret job was staged on the only core while it was halted");
     lite.write_ok(REG_DBG_CTRL, 32'h0);
+    env.finish();
+  endtask
+
+  // STALE WORD OF AN ENDED REQUEST
+  // Silent requests fill every staging slot and end by KEY_TIMEOUT or by an
+  // abort, while served jobs wait behind them for a slot and so for a key ID.
+  // Each ended request gets a late word in the cycle its result packet ends,
+  // and the model keeps taking requests while that word waits.
+  task test_key_stale();
+    int unsigned timeout = 400;
+    int unsigned slots = 2 * env.num_cores;
+    int unsigned key_errors = 0;
+    slx_tb_key_plan served[$];
+    if (env.num_ctx < 2) begin
+      slx_tb_error("key_stale needs two contexts");
+      return;
+    end
+    mem.set_latency(10, 30);
+    key.set_latency(2, 10);
+    key.set_stalls(0);
+    wait_ready();
+    lite.write_ok(REG_KEY_TIMEOUT, timeout);
+    key.timeout = timeout;
+    env.setup(0);
+    env.setup(1);
+
+    for (int unsigned round = 0; round < 8; round++) begin
+      bit by_abort = round[0];
+      slx_tb_key_plan silent[$];
+      key.out_stall = round % 4 < 2 ? 0 : 30;
+      for (int unsigned i = 0; i < slots; i++) begin
+        slx_tb_key_plan plan = secret($sformatf("stale %0d.%0d", round, i), KEY_SILENT);
+        plan.stale = 1;
+        if (by_abort) expect_aborted(plan);
+        silent.push_back(plan);
+        env.submit(1, plan.job, 0);
+      end
+      env.ctx[1].ring();
+      foreach (silent[i]) wait_request(silent[i]);
+      for (int unsigned i = 0; i <= slots; i++) begin
+        slx_tb_key_plan plan = secret($sformatf("behind stale %0d.%0d", round, i));
+        plan.may_key_error = 1;
+        plan.job.may_key_error = 1;
+        served.push_back(plan);
+        env.submit(0, plan.job, 0);
+      end
+      env.ctx[0].ring();
+      if (by_abort) begin
+        cycles(50 + rng.below(100));
+        abort_context(1);
+      end
+      env.wait_all(40 * timeout);
+      wait_quiet();
+      expect_dropped($sformatf("stale round %0d", round));
+    end
+
+    foreach (served[i]) if (served[i].request != null && served[i].request.status == ST_KEY_ERROR) key_errors++;
+    slx_tb_note($sformatf("key_stale: %0d of %0d served jobs ended KEY_ERROR", key_errors, served.size()));
+    if (key.stale_sent == 0) slx_tb_error("key_stale: no stale word was presented");
+    key.out_stall = 20;
+    env.submit(0, secret("last").job);
+    env.finish();
+  endtask
+
+  // HALT AGAINST SECRET DISPATCH
+  // The halt of core 0 is written at every offset from just before the
+  // doorbell to just after the job's key request, with every other core
+  // halted so that the job can only go to core 0.
+  task halt_core(int unsigned core, bit value);
+    lite.write_ok(REG_DBG_CTRL, {26'h0, core[1:0], 3'b000, value});
+  endtask
+
+  task test_key_halt_race();
+    bit [31:0] value;
+    int resp;
+    int unsigned span;
+    int unsigned accepted = 0;
+    int unsigned refused = 0;
+    slx_tb_key_plan plan;
+    longint unsigned doorbell;
+    mem.set_latency(20, 20);
+    mem.set_stalls(0);
+    key.set_latency(5, 5);
+    key.set_stalls(0);
+    lite.max_delay = 0;
+    ctl.debug_en   = 1'b1;
+    wait_ready();
+    env.setup(0);
+    for (int unsigned core = 1; core < env.num_cores; core++) halt_core(core, 1);
+    halt_core(0, 0);
+
+    // cycles from the doorbell to the key request
+    plan = secret("calibration");
+    env.submit(0, plan.job);
+    doorbell = lite.write_cycle;
+    wait_request(plan);
+    span = plan.request == null ? 100 : plan.request.raised - doorbell;
+    env.wait_all(100000);
+    slx_tb_note($sformatf("key_halt_race: key request %0d cycles after the doorbell", span));
+
+    for (int offset = -1; offset <= int'(span) + 4; offset++) begin
+      plan = secret($sformatf("halt race %0d", offset));
+      if (offset < 0) begin
+        lite.write(REG_DBG_CTRL, 32'h1, resp);
+        env.submit(0, plan.job);
+      end else begin
+        env.submit(0, plan.job);
+        cycles(offset);
+        lite.write(REG_DBG_CTRL, 32'h1, resp);
+      end
+
+      if (resp == RESP_OKAY) begin
+        longint unsigned taken = lite.write_cycle;
+        accepted++;
+        if (plan.request != null)
+          slx_tb_error($sformatf("halt race %0d: halt accepted after the job's key request", offset));
+
+        // the halt holds and the job stays off the halted core
+        for (int unsigned check = 0; check < 6; check++) begin
+          cycles(60);
+          lite.read(REG_DBG_CTRL, value, resp);
+          if (resp != RESP_OKAY || !value[0])
+            slx_tb_error($sformatf("halt race %0d: DBG_CTRL of core 0 answered %0d with %h", offset, resp, value));
+          lite.read(REG_DBG_STATUS, value, resp);
+          if (resp != RESP_OKAY || !value[1])
+            slx_tb_error($sformatf("halt race %0d: DBG_STATUS of core 0 answered %0d with %h", offset, resp, value));
+        end
+        if (plan.request != null)
+          slx_tb_error($sformatf(
+                       "halt race %0d: key request raised at %0d, after the halt of core 0 taken at %0d, doorbell at %0d",
+                       offset,
+                       plan.request.raised,
+                       taken,
+                       plan.job.doorbell_cycle
+                       ));
+        lite.write(REG_DBG_CTRL, 32'h0, resp);
+        if (resp != RESP_OKAY)
+          slx_tb_error($sformatf("halt race %0d: clearing the halt of core 0 answered %0d", offset, resp));
+      end else begin
+        refused++;
+        wait_request(plan);
+      end
+      env.wait_all(100000);
+
+      // a refused halt left no halt bit behind
+      lite.read(REG_DBG_CTRL, value, resp);
+      if (resp != RESP_OKAY || value[0] || value[5:4] != 0)
+        slx_tb_error($sformatf("halt race %0d: DBG_CTRL reads %h (%0d) after the job", offset, value, resp));
+    end
+    slx_tb_note($sformatf("key_halt_race: %0d halts accepted, %0d refused", accepted, refused));
+    if (accepted == 0 || refused == 0) slx_tb_error("key_halt_race: the sweep did not reach both outcomes");
+    for (int unsigned core = 1; core < env.num_cores; core++) halt_core(core, 0);
     env.finish();
   endtask
 

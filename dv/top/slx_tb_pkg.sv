@@ -71,6 +71,36 @@ package slx_tb_pkg;
     $display("[%0d] %s", slx_tb_cycle, message);
   endfunction
 
+  // COVERAGE EVENTS
+  // The classes queue what they see, and the covergroups of the top module
+  // sample the queue once a cycle.
+  typedef enum int {
+    COVER_RECORD,
+    COVER_KEY_PACKET,
+    COVER_KEY_DROP,
+    COVER_KEY_WITHDRAW,
+    COVER_CQ_FILL,
+    COVER_IRQ
+  } slx_tb_cover_e;
+
+  typedef struct {
+    slx_tb_cover_e kind;
+    int unsigned   value[4];
+  } slx_tb_cover_t;
+
+  slx_tb_cover_t slx_tb_cover_queue[$];
+
+  function automatic void slx_tb_cover_note(slx_tb_cover_e kind, int unsigned v0 = 0, int unsigned v1 = 0,
+                                            int unsigned v2 = 0, int unsigned v3 = 0);
+    slx_tb_cover_t entry;
+    entry.kind = kind;
+    entry.value[0] = v0;
+    entry.value[1] = v1;
+    entry.value[2] = v2;
+    entry.value[3] = v3;
+    slx_tb_cover_queue.push_back(entry);
+  endfunction
+
   // Seeded generator of the testbench, independent of process scheduling.
   class slx_tb_rng;
     bit [63:0] state;

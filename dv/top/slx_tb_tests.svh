@@ -36,7 +36,7 @@ class slx_tb_tests;
       "sustained": test_sustained();
       "debug_regs": test_debug_regs();
       "key_basic", "key_framing", "key_dropped", "key_timeout", "key_abort", "key_result_id", "key_reset_sweep",
-      "key_slverr", "key_ct", "key_debug": begin
+      "key_slverr", "key_ct", "key_debug", "key_stale", "key_halt_race": begin
         slx_tb_key_tests key_tests = new(env, ctl, rng.next32());
         key_tests.run(name);
       end
@@ -277,8 +277,7 @@ class slx_tb_tests;
     bit [31:0] value;
     bit [31:0] config_value;
     int resp;
-    int unsigned unmapped[$] = '{12'h028, 12'h02C, 12'h0FC, 12'h12C, 12'h13C, 12'h7FC, 12'h810,
-                                 12'h8FC};
+    int unsigned unmapped[$] = '{12'h028, 12'h02C, 12'h0FC, 12'h12C, 12'h13C, 12'h7FC, 12'h810, 12'h8FC};
 
     lite.expect_read(REG_ID, IdMagic);
     config_value = env.build_width | (env.num_cores - 1) << 12 | env.num_ctx << 15 | env.credit_jobs << 20;

@@ -159,6 +159,8 @@ module tb_slx_top #(
     end
   end
 
+  `include "slx_tb_cover.svh"
+
   // TEST
   longint unsigned watchdog;
   string test_name;
@@ -189,6 +191,7 @@ module tb_slx_top #(
     ctl.rst_n = 1'b0;
 
     env = new(axi, axil, seed, W, NUM_CTX, NUM_CORES, CreditJobs);
+    env_cover = env;
     env.key = new(key, axi, axil, seed * 11 + 4);
     env.lite.drive_idle();
     env.mem.drive_idle();
