@@ -8,8 +8,9 @@ as ``check:NAME``, and the test summary reports it without failing the run.
 Features not built
 ------------------
 
-- The cover points of the test plan are not written as covergroups, and
-  ``make coverage`` is not part of ``make ci``.
+- The cover points of the test plan are written as covergroups in the
+  top-level testbench, but ``make coverage`` does not count their bins yet
+  and is not part of ``make ci``.
 
 Upset campaign misses
 ---------------------
@@ -60,6 +61,16 @@ minutes. That is for the issue author to decide.
 
 Failing checks
 --------------
+
+- ``check:top_key_halt_race_c1_w64`` and ``check:top_key_halt_race_c2_w64``:
+  a halt of core 0 that is answered OKAY can still be followed by a secret
+  job on core 0. With memory latency 20 the key request comes 37 cycles
+  after the doorbell. Halts written 29 and 30 cycles after the doorbell's
+  response are answered OKAY, and the job's key request rises 3 to 4 cycles
+  after the halt's AW and W are accepted. DBG_CTRL and DBG_STATUS then answer
+  SLVERR while the job runs, and DBG_CTRL reads the halt bit as 0 afterwards.
+  The interface specification requires such a halt to be refused, or to hold
+  and keep the job off the core.
 
 - ``check:mutants``: three of the 39 rows survive their tests, and one
   waiver is used, on m04 (reason in the table). Rows m08 (``slx_regs``) and
@@ -229,14 +240,13 @@ Weaknesses and open points
   slack of +622 ps before placement (``syn/synth.sh slx_dbg rtl/common.f
   rtl/core.f W=1024``). The load it adds to the state flops inside
   ``slx_core`` has not been timed.
-- An operand word that the key manager presents for a request the engine has
-  already ended (by timeout, abort or a framing error) can still be waiting
-  on ``key_in_valid_i`` when the result packet goes out and the ID returns to
-  the free IDs. If the engine then issues a new request with that ID before it
-  takes the word, the word is taken as the first word of the new request.
-  The interface specification does not say how the engine tells such a
-  word apart, and no top test presents one, because the key manager model
-  takes no request while such a word is on the stream.
+- ``key_stale`` presents a word for an ended request in the cycle that the
+  request's result packet ends, and the key manager model keeps taking
+  requests while that word waits. With seeds 1 to 5, at one and two cores,
+  the engine took every such word (16 and 32 per run) in the cycle it was
+  presented, so no word waited while an ID was issued again. The case of a
+  word held back by a low ``key_in_ready_o`` at that moment has not been
+  reached at the ports.
 - The zeroization of the staging and result slots after a secret job is not
   observed directly by any top test. The core's own zeroization runs in the
   core tests with secret job tokens.
@@ -253,8 +263,10 @@ Weaknesses and open points
   request is found, so the fault is believed equivalent, but no proof was run.
 - ``make test`` runs the top-level tests with one seed of the random initial
   state (``+verilator+seed+1``). ``smoke`` at W = 64 with one core was also
-  run by hand with seeds 1 to 12 and passes. The other tests were not run with
-  other seeds. The testbench forces the reset synchronizer high before the
+  run by hand with seeds 1 to 12 and passes. The W = 64 list was run with
+  seeds 2 to 5 at one and two cores (``TOP_SEED=N scripts/top_tests.sh
+  c1_w64 c2_w64``), and every test that passes with seed 1 passed. The W =
+  256 list and the other builds were not run with other seeds. The testbench forces the reset synchronizer high before the
   reset falls, because a flop whose reset net starts low sees no falling edge
   in simulation and kept its random state until the first clock, which failed
   ``smoke`` with seeds 2, 3, 6 and 7.

@@ -253,7 +253,7 @@
 
   covergroup cover_first_access with function sample (int unsigned edges, bit write);
     option.per_instance = 1;
-    after_release: coverpoint (edges > 5 ? 5 : edges) {bins first_cycle = {4}; bins later = {5};}
+    after_release: coverpoint (edges > 4 ? 4 : edges) {bins first_cycle = {[0 : 3]}; bins later = {4};}
     direction: coverpoint write {bins read = {1'b0}; bins write = {1'b1};}
   endgroup
 
