@@ -117,13 +117,16 @@ that is ``2*NUM_CORES``. The key manager answers each request with exactly
 upward, then ``b0``, with ``last`` on the final word only. Words of different
 requests may interleave in any order. A request's words may start in the
 cycle after its handshake. A word accepted in that cycle or earlier is
-dropped as a word for an ID that is not open. The engine accepts one operand word per cycle
-and sends one result word per cycle.
+dropped as a word for an ID that is not open, so the key manager must not
+present a word before it has accepted the request. A word stays on the
+stream, with its ID, data, ``last`` and ``error`` unchanged, until it is
+accepted. The engine accepts one operand word per cycle and sends one result
+word per cycle.
 
 - An ID is taken from the free IDs when the request is issued, and it
-  returns to them when the request's result packet has been sent. An ID is
-  therefore never reused while a word or a result of its request can still
-  be in flight.
+  returns to them when the request's result packet has been sent. The engine
+  never issues a request in a cycle in which ``key_in_valid_i`` is high with
+  that request's ID on ``key_in_id_i``.
 - Every request that the key manager accepted gets exactly one result packet
   with its ID. A packet is sent when the job's result leaves its result slot.
   Packets of different requests go out in the order their jobs finish, which
@@ -161,6 +164,13 @@ Errors, timeout and abort
   are accepted and dropped, as is every word whose ID belongs to no open
   request. Each dropped word increments KEY_DROPPED (offset 0x024, RO,
   wraps at 2^32).
+- The key manager learns that a request has ended from its result packet.
+  From the cycle after the final word of that packet is accepted, it must
+  present no new word for the request. A word that it presented in that
+  cycle or earlier stays on the stream until it is accepted, and is then
+  dropped and counted. The ID is not issued again while that word waits, so
+  a word of an ended request is never taken as a word of a later request
+  with the same ID.
 - A request that ends by abort or timeout while ``key_req_valid_o`` is still
   high and not yet accepted is withdrawn: ``key_req_valid_o`` falls without
   ``key_req_ready_i``. A withdrawn request was never sent and gets no result
@@ -402,10 +412,24 @@ stays set, so its next job halts again.
 
 A halted constant-time job takes more cycles than the same job unhalted.
 Its record is the normal record, with no flag. The constant-time guarantee
-holds only for jobs that are not halted. slx_ring never dispatches a secret
-job to a core whose halt bit is set. Such a job goes to another core or
-waits, while jobs that are not secret may still be staged on the halted
-core.
+holds only for jobs that are not halted.
+
+Halt and secret jobs
+^^^^^^^^^^^^^^^^^^^^
+
+A secret job is never staged on a core whose halt bit is set in the cycle of
+staging. Such a job goes to another core or waits until the bit is cleared,
+while jobs that are not secret may still be staged on the halted core. A
+halt bit set by a DBG_CTRL write that was answered OKAY stays set until a
+later DBG_CTRL write clears it or debug stops being permitted through the
+strap, the lock or reset. A secret job never clears it.
+
+We get this from the timing of DBG_CTRL writes. A DBG_CTRL write is
+performed in the second cycle after its AW and W have both been accepted,
+one cycle later than other writes. From the first of these cycles, a write
+that sets a halt bit keeps slx_ring from assigning a secret job to that
+core. In the second it is refused with SLVERR if the core it names has a
+secret job, or has been assigned one that is not yet staged.
 
 Sequencer state
 ^^^^^^^^^^^^^^^
@@ -670,6 +694,12 @@ Where requests meet on one address or resource the outcome is:
 - Read and write accesses of the register port are served in the order
   stated above. The order between an AXI4-Lite read and a write that has not
   been answered is free.
+- A DBG_CTRL write setting a halt bit against a secret job for the same
+  core: one of the two wins, as given under Halt and secret jobs.
+- An IRQ_STATUS write clearing a bit against an event setting it: the event
+  wins, as given under Interrupts.
+- A key request ID issued again against a word of the ended request with
+  that ID: the word is dropped, as given under Errors, timeout and abort.
 
 Interrupts
 ----------
@@ -699,6 +729,17 @@ and ``irq_o`` rises if the bit is enabled, 1 to 16 cycles after the event:
 IRQ_MASK write that leaves no enabled bit set. A record counts whether or not
 its completion bit is already set, and the mask has no effect on the count or
 the timer.
+
+An IRQ_STATUS write clears a bit only if no event sets that bit in the cycle
+the write is performed. When the two meet, the event wins and the bit stays
+set, so no event is lost. The write is performed in the cycle after its AW
+and W have both been accepted. Seen at the ports:
+
+- a bit whose event comes in or after the cycle in which the write's AW and
+  W have both been accepted reads 1 after the write's response;
+- a bit whose last event came more than 16 cycles before that cycle reads 0
+  after the response, if the write had it set to 1;
+- for an event between the two, either outcome is allowed.
 
 Core zeroization
 ----------------
