@@ -131,6 +131,9 @@ Two tests check orderings of the interface specification at the ports:
   four cycles past its key request. A halt answered OKAY must hold, DBG_CTRL
   must read it and DBG_STATUS must be answered, and the job sends no key
   request until the halt is cleared. A refused halt leaves no halt bit.
+  With two or more cores, a secret job is then submitted while only core 0
+  is halted. If another core takes it, a second halt of core 0 must be
+  answered OKAY and DBG_STATUS of core 0 must still be answered.
 
 ``dv/top/tests.list`` holds one run per line as the test name, the build
 width and, for ``reorder``, the least number of cores. Every line runs with

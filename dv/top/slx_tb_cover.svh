@@ -78,7 +78,9 @@
     value_status: coverpoint status {
       bins done = {CoverDone}; bins zero_operand = {CoverZeroOperand}; bins range_error = {CoverRangeError};
     }
-    active_contexts: coverpoint contexts {bins one = {1}; bins two_or_three = {[2 : 3]}; bins four_or_more = {[4 : 16]};}
+    active_contexts: coverpoint contexts {
+      bins one = {1}; bins two_or_three = {[2 : 3]}; bins four_or_more = {[4 : 16]};
+    }
     operation_mode_secret: cross operation, mode, secret_flag;
     mode_value_status: cross mode, value_status;
   endgroup
@@ -132,7 +134,8 @@
   // ABORT
   covergroup cover_abort with function sample (int unsigned pending, bit secret_pending);
     option.per_instance = 1;
-    jobs_in_flight: coverpoint (pending > 2 ? 2 : pending) {bins idle = {0}; bins one = {1}; bins several = {2};}
+    idle_context: coverpoint pending {bins idle = {0};}
+    jobs_in_flight: coverpoint (pending > 2 ? 2 : pending) {bins one = {1}; bins several = {2};}
     secret_in_flight: coverpoint secret_pending {bins none = {1'b0}; bins secret = {1'b1};}
     busy_secret: cross jobs_in_flight, secret_in_flight;
   endgroup
@@ -229,7 +232,9 @@
 
   covergroup cover_debug with function sample (int register_index, bit write, bit [1:0] resp, bit strap);
     option.per_instance = 1;
-    debug_register: coverpoint register_index {bins control = {0}; bins status = {1}; bins select = {2}; bins data = {3};}
+    debug_register: coverpoint register_index {
+      bins control = {0}; bins status = {1}; bins select = {2}; bins data = {3};
+    }
     direction: coverpoint write {bins read = {1'b0}; bins write = {1'b1};}
     response: coverpoint resp {bins okay = {2'b00}; bins slverr = {2'b10};}
     strap_level: coverpoint strap {bins low = {1'b0}; bins high = {1'b1};}
@@ -303,6 +308,11 @@
     return write ? TARGET_RESULT : TARGET_OPERAND;
   endfunction
 
+  function automatic int cover_beat_place(bit last, int unsigned beat);
+    if (last) return beat == 0 ? BEAT_ONLY : BEAT_LAST;
+    return beat == 0 ? BEAT_FIRST : BEAT_MIDDLE;
+  endfunction
+
   function automatic bit cover_secret_open();
     if (env_cover == null || env_cover.key == null) return 1'b0;
     return env_cover.key.open_count() != 0;
@@ -334,6 +344,8 @@
       cover_coal_timeout <= 0;
       cover_first_seen <= 1'b0;
       cover_read_beat <= 0;
+      cover_read_bursts.delete();
+      cover_write_bursts.delete();
     end else begin
       // register writes
       if (axil.awvalid && axil.awready) begin
@@ -356,7 +368,8 @@
         cover_aw_taken <= 1'b0;
         cover_w_taken  <= 1'b0;
         register_cover.sample(cover_region(address), 1'b1, axil.bresp);
-        if (cover_region(address) == REGION_DEBUG) debug_cover.sample(int'(address[3:2]), 1'b1, axil.bresp, ctl.debug_en);
+        if (cover_region(address) == REGION_DEBUG)
+          debug_cover.sample(int'(address[3:2]), 1'b1, axil.bresp, ctl.debug_en);
         if (!okay) begin
           automatic int kind = REFUSED_CONFIG;
           if (cover_region(address) == REGION_UNMAPPED) kind = REFUSED_UNMAPPED;
@@ -389,37 +402,25 @@
       if (axil.rvalid && axil.rready) begin
         automatic bit [11:0] address = {cover_ar_address[11:2], 2'b00};
         register_cover.sample(cover_region(address), 1'b0, axil.rresp);
-        if (cover_region(address) == REGION_DEBUG) debug_cover.sample(int'(address[3:2]), 1'b0, axil.rresp, ctl.debug_en);
+        if (cover_region(address) == REGION_DEBUG)
+          debug_cover.sample(int'(address[3:2]), 1'b0, axil.rresp, ctl.debug_en);
         if (axil.rresp != 2'b00)
           refused_cover.sample(cover_region(address) == REGION_UNMAPPED ? REFUSED_UNMAPPED : REFUSED_DEBUG, cover_lock);
         if (address == REG_IRQ_STATUS && axil.rresp == 2'b00 && axil.rdata[31:16] != 0)
           irq_cover.sample(3, cover_coal_count, cover_coal_timeout, 1'b1);
       end
 
-      // memory errors
-      if (axi.rvalid && axi.rready) begin
-        automatic
-        int
-        beat = axi.rlast ? (cover_read_beat == 0 ? BEAT_ONLY : BEAT_LAST) :
-              cover_read_beat == 0 ? BEAT_FIRST : BEAT_MIDDLE;
-        if (axi.rresp[1]) begin
-          automatic int target = cover_target(cover_read_bursts.size() != 0 ? cover_read_bursts[0] : 64'h0, 1'b0);
-          axi_error_cover.sample(target, axi.rresp);
-          if (target == TARGET_OPERAND) operand_error_cover.sample(beat, axi.rresp);
-        end
-        cover_read_beat <= axi.rlast ? 0 : cover_read_beat + 1;
+      // memory errors, then the burst queues, so a response is matched with its own burst
+      if (axi.rvalid && axi.rready && axi.rresp[1]) begin
+        automatic int target = cover_target(cover_read_bursts.size() != 0 ? cover_read_bursts[0] : 64'h0, 1'b0);
+        axi_error_cover.sample(target, axi.rresp);
+        if (target == TARGET_OPERAND)
+          operand_error_cover.sample(cover_beat_place(axi.rlast, cover_read_beat), axi.rresp);
       end
       if (axi.bvalid && axi.bready && axi.bresp[1])
         axi_error_cover.sample(cover_target(cover_write_bursts.size() != 0 ? cover_write_bursts[0] : 64'h0, 1'b1),
                                axi.bresp);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!ctl.rst_n) begin
-      cover_read_bursts.delete();
-      cover_write_bursts.delete();
-    end else begin
+      if (axi.rvalid && axi.rready) cover_read_beat <= axi.rlast ? 0 : cover_read_beat + 1;
       if (axi.arvalid && axi.arready) cover_read_bursts.push_back(axi.araddr);
       if (axi.rvalid && axi.rready && axi.rlast && cover_read_bursts.size() != 0) void'(cover_read_bursts.pop_front());
       if (axi.awvalid && axi.awready) cover_write_bursts.push_back(axi.awaddr);

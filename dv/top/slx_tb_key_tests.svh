@@ -911,6 +911,30 @@ class slx_tb_key_tests extends slx_tb_tests;
     slx_tb_note($sformatf("key_halt_race: %0d halts accepted, %0d refused", accepted, refused));
     if (accepted == 0 || refused == 0) slx_tb_error("key_halt_race: the sweep did not reach both outcomes");
     for (int unsigned core = 1; core < env.num_cores; core++) halt_core(core, 0);
+
+    // core 0 halted beside a secret job that another core took
+    if (env.num_cores > 1) begin
+      longint unsigned start = slx_tb_cycle;
+      halt_core(0, 1);
+      plan = secret("beside a halted core");
+      env.submit(0, plan.job);
+      while (plan.request == null && slx_tb_cycle - start < 2000) cycles(1);
+      if (plan.request != null) begin
+        lite.write(REG_DBG_CTRL, 32'h1, resp);
+        if (resp != RESP_OKAY)
+          slx_tb_error($sformatf("halt of core 0 beside a secret job on another core answered %0d", resp));
+        lite.read(REG_DBG_STATUS, value, resp);
+        if (resp != RESP_OKAY || !value[1])
+          slx_tb_error($sformatf(
+                       "DBG_STATUS of core 0 beside a secret job on another core answered %0d (%h)", resp, value));
+      end
+      slx_tb_note($sformatf(
+                  "key_halt_race: with core 0 halted the secret job %s",
+                  plan.request == null ? "waited" : "went to another core"
+                  ));
+      halt_core(0, 0);
+      env.wait_all(100000);
+    end
     env.finish();
   endtask
 
