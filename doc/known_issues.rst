@@ -10,7 +10,9 @@ Features not built
 
 - The cover points of the test plan are written as covergroups in the
   top-level testbench, but ``make coverage`` does not count their bins yet
-  and is not part of ``make ci``.
+  and is not part of ``make ci``. No test aborts an idle context, answers a
+  record write with DECERR, withdraws a key request by an abort or uses a
+  submission ring of two entries, so those four bins are never reached.
 
 Upset campaign misses
 ---------------------

@@ -117,6 +117,14 @@ The cover points are covergroups in ``dv/top/slx_tb_cover.svh``, with
 plain bins and crosses only. They sample the testbench's own view: register
 and memory handshakes at the ports, and the records, key result packets,
 dropped key words and interrupt events that the scoreboards and models see.
+The W = 64 list with two cores, built with ``--coverage-user`` and run with
+seed 1, reaches 185 of their 192 bins. It does not reach these:
+
+- an operand read error on the first or last of several beats, and a key
+  result with RANGE_ERROR, which need operands wider than one word
+  (``read_errors`` and ``key_basic`` at W = 256);
+- an abort of an idle context, DECERR on a record write, a request withdrawn
+  by an abort, and a submission ring of two entries, which no test makes.
 
 Two tests check orderings of the interface specification at the ports:
 
