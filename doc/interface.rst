@@ -426,10 +426,10 @@ strap, the lock or reset. A secret job never clears it.
 
 We get this from the timing of DBG_CTRL writes. A DBG_CTRL write is
 performed in the second cycle after its AW and W have both been accepted,
-one cycle later than other writes. From the first of these cycles, a write
-that sets a halt bit keeps slx_ring from assigning a secret job to that
-core. In the second it is refused with SLVERR if the core it names has a
-secret job, or has been assigned one that is not yet staged.
+one cycle later than other writes. In that cycle a write that sets a halt
+bit already keeps slx_ring from assigning a secret job to the core it names,
+and the write is refused with SLVERR if that core has a secret job or has
+been assigned one that is not yet staged.
 
 Sequencer state
 ^^^^^^^^^^^^^^^

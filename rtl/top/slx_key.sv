@@ -114,14 +114,23 @@ module slx_key
   end
 
   // FREE ID
+  // A word on key_in may belong to an ended request whose ID has just been freed.
+  // Its ID is not issued while the word waits, so the word is dropped, never taken
+  // as the first word of the next request with that ID.
   logic id_found;
   logic [KeyIdBits-1:0] id_free;
+  logic [KeyIds-1:0] id_on_port;
+
+  always_comb begin
+    id_on_port = '0;
+    id_on_port[key_in_id_i] = key_in_valid_i;
+  end
 
   always_comb begin
     id_found = 1'b0;
     id_free  = '0;
     for (int i = KeyIds - 1; i >= 0; i--) begin
-      if (!id_used_q[i]) begin
+      if (!id_used_q[i] && !id_on_port[i]) begin
         id_found = 1'b1;
         id_free  = KeyIdBits'(i);
       end
@@ -386,7 +395,11 @@ module slx_key
   `SLX_ASSERT_HANDSHAKE(OutStable, key_out_valid_o, key_out_ready_i, {
                         key_out_id_o, key_out_data_o, key_out_last_o, key_out_status_o}, clk_i,
                         rst_ni)
-  `SLX_ASSERT(IdAvailable, !pick_found || id_found, clk_i, rst_ni)
+  `SLX_ASSERT(IdAvailable, !pick_found || id_found || $countones(~id_used_q) == 1, clk_i, rst_ni)
+  `SLX_ASSERT(IssueNotOnPort, req_load |-> !(key_in_valid_i && key_in_id_i == id_free), clk_i,
+              rst_ni)
+  `SLX_ASSERT(PacketAfterClose, res_pop && res_last_i && res_key_valid_i |-> !id_open_q[res_id_i],
+              clk_i, rst_ni)
   `SLX_ASSERT(IdBound, ids_in_use <= 32'(2 * Entries), clk_i, rst_ni)
   `SLX_ASSERT(GrantNotAborted, req_load |-> !abort_all[stage_req_ctx_i[pick_core]], clk_i, rst_ni)
   `SLX_ASSERT(GrantToFreeEntry, req_load |-> !busy_q[pick_entry], clk_i, rst_ni)
@@ -399,6 +412,31 @@ module slx_key
   `SLX_COVER(Framing, head_fail && !head.error, clk_i, rst_ni)
   `SLX_COVER(Expired, |(busy_q & entry_expired & ~entry_aborted), clk_i, rst_ni)
   `SLX_COVER(TwoOpen, !$onehot0(busy_q), clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // A word forwarded to a request was presented under the same issue of its ID.
+  logic in_wait_q;  // word on key_in in the previous cycle and not taken
+  logic in_epoch_q;
+  logic in_epoch;
+
+  assign in_epoch = in_wait_q ? in_epoch_q : id_epoch_q[key_in_id_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_wait_q  <= 1'b0;
+      in_epoch_q <= 1'b0;
+    end else begin
+      in_wait_q  <= key_in_valid_i && !key_in_ready_o;
+      in_epoch_q <= in_epoch;
+    end
+  end
+
+  `SLX_ASSERT(
+      NoStaleWordTaken,
+      key_in_valid_i && key_in_ready_o && id_open_q[key_in_id_i] |-> in_epoch == id_epoch_q[key_in_id_i],
+      clk_i, rst_ni)
+  `SLX_COVER(StaleWordWaits, in_wait_q && !id_used_q[key_in_id_i], clk_i, rst_ni)
+`endif
 
   for (genvar i = 0; i < KeyIds; i++) begin : gen_id_checks
     `SLX_ASSERT(

@@ -33,6 +33,7 @@ module slx_regs
     input logic                 debug_en_i,
     input logic                 key_dropped_i,
     input logic [NUM_CORES-1:0] core_secret_i,
+    input logic [NUM_CORES-1:0] secret_offer_i, // secret job offered, not yet staged
 
     output slx_dbg_req_t [NUM_CORES-1:0] dbg_req_o,
     input  slx_dbg_rsp_t [NUM_CORES-1:0] dbg_rsp_i,
@@ -219,13 +220,15 @@ module slx_regs
   axi_resp_e                      b_resp_q;
   logic                           aw_take;
   logic                           w_take;
+  logic                           write_held;
   logic                           write_fire;
+  logic                           dbg_ctrl_early_q;  // DBG_CTRL write in its first cycle
 
   assign axil_rsp_o.aw_ready = active_q && !aw_held_q && !b_valid_q;
   assign axil_rsp_o.w_ready = active_q && !w_held_q && !b_valid_q;
   assign aw_take = axil_req_i.aw_valid && axil_rsp_o.aw_ready;
   assign w_take = axil_req_i.w_valid && axil_rsp_o.w_ready;
-  assign write_fire = aw_held_q && w_held_q && !b_valid_q;
+  assign write_held = aw_held_q && w_held_q && !b_valid_q;
 
   // WRITE DECODE AND CHECKS
   decoded_t                        wr;
@@ -250,6 +253,12 @@ module slx_regs
   logic                            write_bad_pointer;
 
   assign wr = decode(aw_addr_q);
+
+  // A DBG_CTRL write is performed a cycle late. By then a secret job that slx_ring
+  // picked a cycle earlier shows in the permission check, and a halt being set
+  // already keeps slx_ring from picking that core, so the two never meet in a core.
+  assign write_fire = write_held && (wr.target != REG_DBG_CTRL || dbg_ctrl_early_q);
+
   assign wr_value = w_data_q[IndexBits-1:0];
   assign new_enable = w_data_q[0];
   assign new_abort = w_data_q[1];
@@ -328,10 +337,12 @@ module slx_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_held_q <= 1'b0;
-      w_held_q  <= 1'b0;
+      w_held_q <= 1'b0;
       b_valid_q <= 1'b0;
-      b_resp_q  <= RESP_OKAY;
+      b_resp_q <= RESP_OKAY;
+      dbg_ctrl_early_q <= 1'b0;
     end else begin
+      dbg_ctrl_early_q <= write_held && wr.target == REG_DBG_CTRL && !dbg_ctrl_early_q;
       if (aw_take) aw_held_q <= 1'b1;
       else if (write_fire) aw_held_q <= 1'b0;
       if (w_take) w_held_q <= 1'b1;
@@ -499,7 +510,7 @@ module slx_regs
     sel_step = 1'b0;
     sel_rsp = '0;
     for (int unsigned k = 0; k < NUM_CORES; k++) begin
-      if (w_data_q[5:4] == 2'(k)) named_permitted = core_permitted[k];
+      if (w_data_q[5:4] == 2'(k)) named_permitted = core_permitted[k] && !secret_offer_i[k];
       if (dbg_core_q == 2'(k)) begin
         sel_permitted = core_permitted[k];
         sel_halt = dbg_halt_q[k];
@@ -542,7 +553,17 @@ module slx_regs
         };
   end
 
-  assign core_halted_o = dbg_halt_q;
+  // HALT SEEN BY THE RING
+  logic [NUM_CORES-1:0] halt_early;
+
+  always_comb begin
+    halt_early = '0;
+    for (int unsigned k = 0; k < NUM_CORES; k++) begin
+      halt_early[k] = dbg_ctrl_early_q && w_data_q[0] && w_data_q[5:4] == 2'(k);
+    end
+  end
+
+  assign core_halted_o = dbg_halt_q | halt_early;
 
   // READ CHANNEL
   // The address is decoded in the cycle after AR and the data registered a cycle later.
@@ -719,5 +740,15 @@ module slx_regs
   `SLX_ASSERT(PulsesOneHot, $onehot0(abort_o | bad_pointer_o), clk_i, rst_ni)
   `SLX_ASSERT(PulsesFollowWrite, (|(abort_o | bad_pointer_o)) |-> $past(write_fire), clk_i, rst_ni)
   `SLX_ASSERT(RefusedBadPointer, write_fire && write_bad_pointer |-> !write_ok, clk_i, rst_ni)
+  `SLX_ASSERT(IrqEventWins, (|irq_set) |=> (irq_status_q & $past(irq_set)) == $past(irq_set),
+              clk_i, rst_ni)
+  `SLX_COVER(IrqClearMeetsEvent, |(irq_set & irq_clear), clk_i, rst_ni)
+  `SLX_ASSERT(DbgCtrlEarly, dbg_ctrl_early_q |-> write_held && wr.target == REG_DBG_CTRL, clk_i,
+              rst_ni)
+
+  for (genvar k = 0; k < NUM_CORES; k++) begin : gen_halt_checks
+    `SLX_ASSERT(HaltKeepsSecretOut, dbg_halt_q[k] |-> !core_secret_i[k] && !secret_offer_i[k],
+                clk_i, rst_ni)
+  end
 
 endmodule

@@ -202,6 +202,7 @@ module slx_top
   logic            [   NUM_CORES-1:0]                   stage_secret;
   logic            [   NUM_CORES-1:0]                   core_secret;
   logic            [   NUM_CORES-1:0]                   secret_busy;
+  logic            [   NUM_CORES-1:0]                   secret_offer;
   logic                                                 key_dropped;
   slx_dbg_req_t    [   NUM_CORES-1:0]                   dbg_req;
   slx_dbg_rsp_t    [   NUM_CORES-1:0]                   dbg_rsp;
@@ -268,6 +269,7 @@ module slx_top
 
   assign ring_clear_done = 1'b1;
   assign secret_busy = stage_secret | core_secret;
+  assign secret_offer = disp_job.secret ? disp_valid : '0;
   assign sweep_done = ring_clear_done & cpl_clear_done & (&stage_clear_done) & (&core_clear_done);
 
   // REGISTERS
@@ -296,6 +298,7 @@ module slx_top
       .debug_en_i    (debug_strap),
       .key_dropped_i (key_dropped),
       .core_secret_i (secret_busy),
+      .secret_offer_i(secret_offer),
       .dbg_req_o     (dbg_req),
       .dbg_rsp_i     (dbg_rsp),
       .core_halted_o (core_halted),
@@ -568,5 +571,11 @@ module slx_top
 
   `SLX_ASSERT_KNOWN(KeyReqValidKnown, key_req_valid_o, clk_i, rst_n)
   `SLX_ASSERT_KNOWN(KeyOutValidKnown, key_out_valid_o, clk_i, rst_n)
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_halt_checks
+    `SLX_ASSERT(SecretNotStagedHalted,
+                disp_valid[core] && disp_ready[core] && disp_job.secret |-> !dbg_req[core].halt,
+                clk_i, rst_n)
+  end
 
 endmodule

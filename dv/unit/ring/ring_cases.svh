@@ -619,3 +619,93 @@ task automatic case_reset_traffic();
   check(fetch_count[0] == 0, "no fetch during the sweep");
   wait_records(0, 4000, "after reset");
 endtask
+
+// DEBUG HALT AGAINST SECRET DISPATCH
+// Halt writes for core 0 land at random points while secret jobs are dispatched. A
+// halt answered OKAY must still be set when read back, and the monitor checks that
+// no secret job reaches a halted core.
+task automatic case_halt_secret();
+  axi_resp_e resp;
+  int unsigned granted;
+  int unsigned refused;
+  int unsigned offers_before;
+  int unsigned picks_before;
+  granted = 0;
+  refused = 0;
+  offers_before = late_offers;
+  picks_before = late_picks;
+  secret_on_core0 = 0;
+  secret_elsewhere = 0;
+  u_sink.run_min = 1;
+  u_sink.run_max = 6;
+  u_sink.ready_pct = 90;
+  setup_ctx(0, 7, 12, 4);
+  for (int round = 0; round < 8; round++) begin
+    post(0, 24, KIND_SECRET);
+    for (int i = 0; i < 16; i++) begin
+      wait_cycles(random_below(5));
+      reg_write(RegDbgCtrl, 32'h01, resp);
+      if (resp == RESP_OKAY) begin
+        granted++;
+        wait_cycles(random_below(24));
+        read_expect(RegDbgCtrl, 32'h01, 32'h33, RESP_OKAY, "halt kept while secret jobs flow");
+        write_expect(RegDbgCtrl, 32'h00, RESP_OKAY, "halt cleared");
+      end else begin
+        refused++;
+      end
+    end
+    wait_records(0, 20000, "secret jobs around halts");
+    consume(0);
+  end
+  $display("halt writes: %0d answered OKAY, %0d refused; secret jobs on core 0 %0d, elsewhere %0d",
+           granted, refused, secret_on_core0, secret_elsewhere);
+  $display("halt written as a secret job was offered %0d times, picked %0d times",
+           late_offers - offers_before, late_picks - picks_before);
+  check(granted > 0 && refused > 0 && secret_on_core0 > 0 && secret_elsewhere > 0,
+        "halt case did not see both outcomes");
+  check(late_offers > offers_before && late_picks > picks_before,
+        "halt write never met a secret pick");
+endtask
+
+// IRQ_STATUS CLEAR AGAINST A NEW EVENT
+// The event comes one cycle before, in, or one cycle after the cycle in which the
+// W1C write is performed, which is the cycle after AW and W are taken.
+task automatic case_irq_meet();
+  for (int offset = -1; offset <= 1; offset++) begin
+    int unsigned meets_before;
+    @(posedge clk);
+    irq_event[0] <= 1'b1;
+    @(posedge clk);
+    irq_event[0] <= 1'b0;
+    wait_cycles(2);
+    read_expect(RegIrqStatus, 32'h1, 32'h1, RESP_OKAY, "completion bit set by its event");
+    meets_before = irq_meets;
+
+    @(posedge clk);
+    axil_req.aw_valid <= 1'b1;
+    axil_req.aw_addr  <= RegIrqStatus;
+    axil_req.w_valid  <= 1'b1;
+    axil_req.w_data   <= 32'h1;
+    axil_req.w_strb   <= 4'hF;
+    irq_event[0]      <= (offset == -1);
+    @(posedge clk);
+    check(axil_rsp.aw_ready && axil_rsp.w_ready, "IRQ_STATUS write taken at once");
+    axil_req.aw_valid <= 1'b0;
+    axil_req.w_valid  <= 1'b0;
+    irq_event[0]      <= (offset == 0);
+    @(posedge clk);
+    irq_event[0] <= (offset == 1);
+    @(posedge clk);
+    irq_event[0] <= 1'b0;
+    axil_req.b_ready <= 1'b1;
+    do @(posedge clk); while (!axil_rsp.b_valid);
+    check(axil_rsp.b_resp == RESP_OKAY, "IRQ_STATUS write answered");
+    axil_req.b_ready <= 1'b0;
+
+    read_expect(RegIrqStatus, (offset >= 0) ? 32'h1 : 32'h0, 32'h1, RESP_OKAY, $sformatf(
+                "completion bit after a clear with the event %0d cycles from it", offset));
+    if (offset == 0) check(irq_meets > meets_before, "the clear and the event met");
+    write_expect(RegIrqStatus, 32'hFFFF_FFFF, RESP_OKAY, "clear all");
+    read_expect(RegIrqStatus, 32'h0, '1, RESP_OKAY, "all bits clear");
+  end
+endtask

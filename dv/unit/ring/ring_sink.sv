@@ -25,6 +25,7 @@ module ring_sink
     output logic [CtxBits-1:0] record_error_ctx_o,
 
     output logic [NUM_CORES-1:0] core_busy_o,
+    output logic [NUM_CORES-1:0] core_secret_o,
     output logic                 count_done_o,
     output logic                 count_error_o
 );
@@ -101,6 +102,7 @@ module ring_sink
       record_error_valid_o <= 1'b0;
       record_error_ctx_o <= '0;
       core_busy_o <= '0;
+      core_secret_o <= '0;
       count_done_o <= 1'b0;
       count_error_o <= 1'b0;
     end else begin
@@ -169,6 +171,7 @@ module ring_sink
       for (int k = 0; k < NUM_CORES; k++) begin
         disp_ready_o[k] <= !busy[k] && !hold_cores && random_below(100) < ready_pct;
         core_busy_o[k]  <= busy[k];
+        core_secret_o[k] <= busy[k] && running[k].secret;
       end
       err_ready_o <= random_below(100) < err_ready_pct;
     end

@@ -101,6 +101,13 @@ module tb_slx_ring
   logic            [         31:0] key_timeout;
   logic                            lock;
   logic                            irq;
+  logic            [NUM_CORES-1:0] halted;
+  logic            [NUM_CORES-1:0] secret_offer;
+  logic            [NUM_CORES-1:0] core_secret;
+  slx_core_pkg::slx_dbg_req_t [NUM_CORES-1:0] dbg_req;
+  logic            [  NUM_CTX-1:0] irq_event = '0;
+
+  assign secret_offer = disp_job.secret ? disp_valid : '0;
 
   slx_regs #(
       .W        (W),
@@ -115,7 +122,7 @@ module tb_slx_ring
       .status_i      (status),
       .abort_o       (abort_req),
       .bad_pointer_o (bad_pointer),
-      .irq_done_i    ('0),
+      .irq_done_i    (irq_event),
       .irq_error_i   ('0),
       .count_done_i  (count_done),
       .count_error_i (count_error),
@@ -125,10 +132,11 @@ module tb_slx_ring
       .sweep_done_i  (sweep_done),
       .debug_en_i    (debug_en),
       .key_dropped_i (1'b0),
-      .core_secret_i ('0),
-      .dbg_req_o     (),
+      .core_secret_i (core_secret),
+      .secret_offer_i(secret_offer),
+      .dbg_req_o     (dbg_req),
       .dbg_rsp_i     ('0),
-      .core_halted_o (),
+      .core_halted_o (halted),
       .coal_count_o  (coal_count),
       .coal_timeout_o(coal_timeout),
       .key_timeout_o (key_timeout),
@@ -157,7 +165,7 @@ module tb_slx_ring
       .disp_valid_o        (disp_valid),
       .disp_job_o          (disp_job),
       .disp_ready_i        (disp_ready),
-      .core_halted_i       ('0),
+      .core_halted_i       (halted),
       .err_valid_o         (err_valid),
       .err_job_o           (err_job),
       .err_ready_i         (err_ready),
@@ -198,6 +206,7 @@ module tb_slx_ring
       .record_error_valid_o(record_error_valid),
       .record_error_ctx_o  (record_error_ctx),
       .core_busy_o         (core_busy),
+      .core_secret_o       (core_secret),
       .count_done_o        (count_done),
       .count_error_o       (count_error)
   );
@@ -442,6 +451,11 @@ module tb_slx_ring
   int unsigned max_outstanding[NUM_CTX];
   int unsigned error_records = 0;
   bit watch_active[NUM_CTX];  // context must stay ACTIVE
+  int unsigned secret_on_core0 = 0;
+  int unsigned secret_elsewhere = 0;
+  int unsigned late_offers = 0;  // secret job offered to core 0 as its halt is written
+  int unsigned late_picks = 0;  // secret job kept off core 0 by a halt being written
+  int unsigned irq_meets = 0;
 
   function automatic int unsigned sq_mask(input int unsigned c);
     return (2 << sq_log2[c]) - 1;
@@ -695,6 +709,13 @@ module tb_slx_ring
         end
         dispatch_count[disp_job.ctx]++;
         dispatch_last[disp_job.ctx] = cycle;
+        for (int unsigned k = 0; k < NUM_CORES; k++) begin
+          if (disp_valid[k] && disp_ready[k] && disp_job.secret) begin
+            check(!dbg_req[k].halt, $sformatf("secret job staged on halted core %0d", k));
+            if (k == 0) secret_on_core0++;
+            else secret_elsewhere++;
+          end
+        end
       end
 
       if (err_valid && err_ready) begin
@@ -710,6 +731,12 @@ module tb_slx_ring
               err_job.status.name()
               ));
       end
+
+      if (u_regs.dbg_ctrl_early_q && u_regs.w_data_q[0] && u_regs.w_data_q[5:4] == 2'd0) begin
+        if (secret_offer[0] && !core_secret[0]) late_offers++;
+        if (u_ring.pop_to_disp && u_ring.head_job.secret) late_picks++;
+      end
+      if (|(u_regs.irq_set & u_regs.irq_clear)) irq_meets++;
 
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
         int unsigned outstanding;
@@ -992,9 +1019,29 @@ module tb_slx_ring
     case_finished = 11;
   end
 
+  initial begin : run_halt_against_secret
+    int unsigned errors_before;
+    wait (case_now == 12);
+    errors_before = errors;
+    start_case(8);
+    case_halt_secret();
+    end_case("halt_against_secret", errors_before);
+    case_finished = 12;
+  end
+
+  initial begin : run_irq_clear_meets_event
+    int unsigned errors_before;
+    wait (case_now == 13);
+    errors_before = errors;
+    start_case(8);
+    case_irq_meet();
+    end_case("irq_clear_meets_event", errors_before);
+    case_finished = 13;
+  end
+
   initial begin : sequencer
     $display("tb_slx_ring: W %0d, %0d cores, %0d contexts, seed %0d", W, NUM_CORES, NUM_CTX, Seed);
-    for (int unsigned i = 1; i <= 11; i++) begin
+    for (int unsigned i = 1; i <= 13; i++) begin
       case_now = i;
       wait (case_finished == i);
     end
