@@ -229,14 +229,6 @@ Weaknesses and open points
   slack of +622 ps before placement (``syn/synth.sh slx_dbg rtl/common.f
   rtl/core.f W=1024``). The load it adds to the state flops inside
   ``slx_core`` has not been timed.
-- An operand word that the key manager presents for a request the engine has
-  already ended (by timeout, abort or a framing error) can still be waiting
-  on ``key_in_valid_i`` when the result packet goes out and the ID returns to
-  the free IDs. If the engine then issues a new request with that ID before it
-  takes the word, the word is taken as the first word of the new request.
-  The interface specification does not say how the engine tells such a
-  word apart, and no top test presents one, because the key manager model
-  takes no request while such a word is on the stream.
 - The zeroization of the staging and result slots after a secret job is not
   observed directly by any top test. The core's own zeroization runs in the
   core tests with secret job tokens.
@@ -259,15 +251,24 @@ Weaknesses and open points
   in simulation and kept its random state until the first clock, which failed
   ``smoke`` with seeds 2, 3, 6 and 7.
 - The interrupt timing of the interface specification (1 to 16 cycles from
-  an event to ``irq_o``) is a proposal that ``irq`` and ``reorder`` check. The
-  outcome of an IRQ_STATUS write that clears a bit in the cycle an event sets
-  it again is not specified, and no test makes the two meet.
+  an event to ``irq_o``) is a proposal that ``irq`` and ``reorder`` check.
+  The rule for an IRQ_STATUS clear that meets an event is checked only in
+  ``unit_ring`` and by an assertion in ``slx_regs``. No top test makes the
+  two meet.
+- No top test yet presents a key word for an ended request that is still
+  waiting when its ID is freed, or a halt write that meets a secret dispatch.
+  ``unit_key`` and ``unit_ring`` cover both.
+- The key ID guard compares ``key_in_id_i`` with the free IDs in the cycle of
+  issue, so an input port now reaches the request issue logic through a
+  4-to-16 decode and the free-ID search. ``make synth`` has not been rerun
+  since.
+- A key manager that breaks the key port rules (a word presented before its
+  request is accepted, or a new word for a request after its result packet)
+  can still have that word taken as a word of another request with the same
+  ID. The engine cannot tell such a word apart.
 - ``reorder`` shows that records wait for an older job on the other core, but
   which core takes which job is not observed at the ports, and the test only
   counts short results written before the long job's record.
-- ``slx_ring`` checks ``core_halted_i`` when it picks a core. A halt that is
-  set in the one cycle between the pick and the staging handshake still
-  lets that secret job be staged on the halted core.
 - A key word that arrives in the same cycle as its request's handshake is
   dropped, because the request opens at the end of that cycle. The key
   manager must answer from the next cycle on.

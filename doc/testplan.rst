@@ -254,8 +254,28 @@ requests makes requests time out before they are accepted. The testbench
 checks every routed word against its slot, that no ID is issued twice while
 in use, that exactly the accepted requests get their result packet, and
 that every word sent is either routed, dropped (counted by the
-``dropped_o`` pulses) or the word that failed its request. ``unit_cpl``
+``dropped_o`` pulses) or the word that failed its request. A directed case
+follows the random run. The first word of a request waits on ``key_in``
+behind a full intake while the request is aborted and its result packet
+frees the ID. The next request must get another ID, the waiting word must be
+dropped and counted, the new request must receive only its own words, and
+the freed ID must be issued again once the word is gone. ``unit_cpl``
 checks the length, data and status of every secret result packet.
+
+``unit_ring`` runs ``slx_regs`` and ``slx_ring`` together against a memory
+model and a stand-in for the stages, cores and ``slx_cpl``. Two of its cases
+cover races at the register port:
+
+- ``halt_against_secret`` posts 192 secret descriptors on one context while
+  halt writes for core 0 land at random points. A halt answered OKAY must
+  read back as set, a monitor checks that no secret job is staged on a core
+  whose halt bit is set, and the case requires both outcomes (OKAY and
+  SLVERR) and at least one halt write that meets a secret pick for core 0
+  in the cycle before and in the cycle it is performed.
+- ``irq_clear_meets_event`` sets a completion event one cycle before, in,
+  and one cycle after the cycle in which a W1C write of IRQ_STATUS is
+  performed. The bit must read 1 after the write in the last two cases and
+  0 in the first.
 
 Coverage
 --------

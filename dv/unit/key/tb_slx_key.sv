@@ -188,6 +188,7 @@ module tb_slx_key;
   int withdrawn = 0;
   bit silent_phase = 0;
   bit generating = 1;
+  bit directed = 0;  // the random model stands still and the directed case drives
 
   // Requests are driven through nonblocking assignments, like every other
   // input, so the DUT never sees the model change within a cycle.
@@ -226,7 +227,7 @@ module tb_slx_key;
       key_out_ready <= 1'b0;
       res_valid <= 1'b0;
       res_slot = -1;
-    end else begin
+    end else if (!directed) begin
       // grants
       for (int c = 0; c < NC; c++) begin
         if (grant[c]) begin
@@ -482,6 +483,136 @@ module tb_slx_key;
     end
   end
 
+  // DIRECTED CASE: A STALE WORD MEETS A REISSUED ID
+  // A word of an aborted request waits on key_in behind a full intake while the
+  // request's result packet frees its ID. A new request must not take that ID until
+  // the word has been taken and dropped.
+  int directed_drops = 0;
+  int seen_core[$];
+  int seen_slot[$];
+  int seen_index[$];
+  logic [63:0] seen_data[$];
+
+  always @(posedge clk) begin
+    if (rst_n && directed) begin
+      if (dropped) directed_drops++;
+      for (int c = 0; c < NC; c++) begin
+        if (word_valid[c] && word_ready[c]) begin
+          seen_core.push_back(c);
+          seen_slot.push_back(int'(word_slot));
+          seen_index.push_back(int'(word_operand) * 1000 + int'(word_index));
+          seen_data.push_back(word_data);
+        end
+      end
+    end
+  end
+
+  task automatic directed_request(input int core, input int slot, input int ctx,
+                                  input logic [31:0] handle, input int words, output int id);
+    req_want[core] <= 1'b1;
+    req_slot[core] <= 1'(slot);
+    req_ctx[core] <= CtxBits'(ctx);
+    req_handle[core] <= handle;
+    req_words[core] <= KeyWordsBits'(words);
+    do @(posedge clk); while (!grant[core]);
+    id = int'(grant_id);
+    req_want[core] <= 1'b0;
+    do @(posedge clk); while (!(key_req_valid && key_req_ready && int'(key_req_id) == id));
+  endtask
+
+  task automatic directed_word(input int id, input logic [63:0] data, input bit last);
+    key_in_valid <= 1'b1;
+    key_in_id <= KeyIdBits'(id);
+    key_in_data <= data;
+    key_in_last <= last;
+    key_in_error <= 1'b0;
+    do @(posedge clk); while (!key_in_ready);
+    key_in_valid <= 1'b0;
+  endtask
+
+  task automatic directed_stale_word();
+    int id_a;
+    int id_b;
+    int id_c;
+    int id_d;
+    logic [31:0] handle_a;
+    logic [31:0] handle_b;
+    logic [31:0] handle_c;
+    handle_a = 32'hA0A0_0001;
+    handle_b = 32'hB0B0_0002;
+    handle_c = 32'hC0C0_0003;
+    directed = 1;
+    @(posedge clk);
+    abort <= '0;
+    req_want <= '0;
+    word_ready <= '0;
+    key_req_ready <= 1'b1;
+    key_in_valid <= 1'b0;
+    key_out_ready <= 1'b1;
+    res_valid <= 1'b0;
+    repeat (5) @(posedge clk);
+
+    // request A on core 0, request B on core 1 with its words stuck in the intake
+    directed_request(0, 0, 0, handle_a, 2, id_a);
+    directed_request(1, 0, 1, handle_b, 2, id_b);
+    directed_word(id_b, word_value(handle_b, 0), 1'b0);
+    directed_word(id_b, word_value(handle_b, 1), 1'b0);
+
+    // the first word of A waits on the port while A is aborted and its packet sent
+    key_in_valid <= 1'b1;
+    key_in_id <= KeyIdBits'(id_a);
+    key_in_data <= word_value(handle_a, 0);
+    key_in_last <= 1'b0;
+    key_in_error <= 1'b0;
+    repeat (3) @(posedge clk);
+    check(!key_in_ready, "intake full while the stale word waits");
+    abort[0] <= 1'b1;
+    @(posedge clk);
+    abort[0] <= 1'b0;
+    res_valid <= 1'b1;
+    res_key_valid <= 1'b1;
+    res_id <= KeyIdBits'(id_a);
+    res_data <= '0;
+    res_last <= 1'b1;
+    res_status <= ST_ABORTED;
+    do @(posedge clk); while (!(res_valid && res_ready));
+    res_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+
+    // a new request must not get the ID of the waiting word
+    check(key_in_valid && !key_in_ready, "stale word still waiting");
+    directed_request(0, 1, 2, handle_c, 1, id_c);
+    check(id_c != id_a, $sformatf("ID %0d issued while a word with it waits", id_c));
+
+    // release the intake, then the key manager answers C
+    word_ready <= '1;
+    do @(posedge clk); while (!key_in_ready);
+    key_in_valid <= 1'b0;
+    directed_word(id_c, word_value(handle_c, 0), 1'b0);
+    directed_word(id_c, word_value(handle_c, 1), 1'b1);
+    repeat (10) @(posedge clk);
+
+    check(directed_drops == 1, $sformatf("%0d words dropped, expected the stale one",
+                                         directed_drops));
+    check(seen_core.size() == 4, $sformatf("%0d words forwarded, expected 4", seen_core.size()));
+    if (seen_core.size() == 4) begin
+      check(seen_core[0] == 1 && seen_slot[0] == 0 && seen_index[0] == 0 &&
+              seen_data[0] == word_value(handle_b, 0) && seen_core[1] == 1 &&
+              seen_index[1] == 1 && seen_data[1] == word_value(handle_b, 1),
+            "words of B");
+      check(seen_core[2] == 0 && seen_slot[2] == 1 && seen_index[2] == 0 &&
+              seen_data[2] == word_value(handle_c, 0) && seen_core[3] == 0 &&
+              seen_slot[3] == 1 && seen_index[3] == 1000 &&
+              seen_data[3] == word_value(handle_c, 1),
+            "words of C, with nothing of A");
+    end
+
+    // once the stale word is gone its ID is issued again
+    directed_request(1, 1, 3, 32'hD0D0_0004, 1, id_d);
+    check(id_d == id_a, $sformatf("ID %0d issued, expected the freed ID %0d", id_d, id_a));
+    $display("stale word case: IDs A %0d, B %0d, C %0d, D %0d", id_a, id_b, id_c, id_d);
+  endtask
+
   // SEQUENCE
   // Aborts come in short pulses on one context. A stretch in which the key
   // manager takes few requests and sends no words makes requests time out.
@@ -492,6 +623,7 @@ module tb_slx_key;
       begin
         while (generating) begin
           repeat ($urandom_range(200, 2000)) @(posedge clk);
+          if (!generating) break;
           abort[$urandom_range(NumCtx-1)] <= 1'b1;
           repeat ($urandom_range(1, 20)) @(posedge clk);
           abort <= '0;
@@ -535,6 +667,8 @@ module tb_slx_key;
              drops, stray_words);
     $display("packets %0d, discarded %0d, withdrawn requests %0d", packets_out, packets_discarded,
              withdrawn);
+    repeat (30) @(posedge clk);
+    directed_stale_word();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "TEST unit_key FAIL");
     $display("TEST unit_key PASS");
