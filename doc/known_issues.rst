@@ -262,10 +262,11 @@ Weaknesses and open points
   issue, so an input port now reaches the request issue logic through a
   4-to-16 decode and the free-ID search. ``make synth`` has not been rerun
   since.
-- A key manager that breaks the key port rules (a word presented before its
-  request is accepted, or a new word for a request after its result packet)
-  can still have that word taken as a word of another request with the same
-  ID. The engine cannot tell such a word apart.
+- A key manager that breaks the key port rules can still have a word taken
+  as a word of another request with the same ID. This happens to a word
+  presented while its request waits on ``key_req`` unaccepted, or to a new
+  word for a request whose result packet has been sent. The engine cannot
+  tell such a word apart.
 - ``reorder`` shows that records wait for an older job on the other core, but
   which core takes which job is not observed at the ports, and the test only
   counts short results written before the long job's record.
