@@ -92,9 +92,10 @@ slx_regs
    input  logic                        debug_en_i,     // synchronized strap
    input  logic                        key_dropped_i,  // pulse per key word dropped
    input  logic            [NC-1:0]    core_secret_i,  // secret job staged, running or zeroizing
+   input  logic            [NC-1:0]    secret_offer_i, // secret job offered by slx_ring, not staged
    output slx_dbg_req_t    [NC-1:0]    dbg_req_o,
    input  slx_dbg_rsp_t    [NC-1:0]    dbg_rsp_i,
-   output logic            [NC-1:0]    core_halted_o,  // halt bits, to slx_ring
+   output logic            [NC-1:0]    core_halted_o,  // halt bits and halts being written
    output logic            [7:0]       coal_count_o,
    output logic            [15:0]      coal_timeout_o,
    output logic            [31:0]      key_timeout_o,
@@ -380,8 +381,10 @@ the 16 IDs. A round-robin pick among the cores' slots that need an ID grants
 the lowest free ID and loads the single request register, in the same cycle
 as the grant. An ID stays in use until the last word of its result packet
 has left, which bounds IDs in use to four per core (two staging slots and
-two result slots), so 16 IDs cover four cores and the grant never waits for
-one.
+two result slots), so 16 IDs cover four cores. The search skips the ID of a
+word waiting on ``key_in``, because that word can belong to the request that
+last held the ID. With four cores and every other ID in use the grant then
+waits for the word to be taken.
 
 - Operand words enter a two-entry FIFO, so ``key_in_ready_o`` is a flop. The
   head is looked up by ID, counted against the entry's ``2*ceil(w/64)``
@@ -510,6 +513,14 @@ to the core in ``slx_dbg_req_t``, together with DBG_SELECT and a one-cycle
 select pulse. The halt bits are cleared one cycle after a core's permission
 drops, so the core never waits on a bit that software can no longer clear.
 The same bits go to ``slx_ring`` as ``core_halted``.
+
+``slx_ring`` picks a core one cycle before the job is offered to its stage,
+so a halt written in the cycle of the pick would meet a secret job already on
+its way. A DBG_CTRL write is therefore performed one cycle late. In that
+cycle a halt being set is already ORed into ``core_halted``, which keeps the
+pick off the core, and a secret job picked a cycle earlier shows on
+``secret_offer_i``, which refuses the write. ``slx_top`` asserts that no
+secret job is staged on a core whose halt bit is set.
 
 We halt by holds, not by a clock enable. While the halt bit is set and the
 run is open, ``slx_seq`` issues CMD_HOLD in INIT and ITER where it would
