@@ -124,9 +124,9 @@ accepted. The engine accepts one operand word per cycle and sends one result
 word per cycle.
 
 - An ID is taken from the free IDs when the request is issued, and it
-  returns to them when the request's result packet has been sent. The engine
-  never issues a request in a cycle in which ``key_in_valid_i`` is high with
-  that request's ID on ``key_in_id_i``.
+  returns to them when the request's result packet has been sent. A request
+  never appears on ``key_req`` with an ID that was on ``key_in_id_i``, with
+  ``key_in_valid_i`` high, in the cycle before.
 - Every request that the key manager accepted gets exactly one result packet
   with its ID. A packet is sent when the job's result leaves its result slot.
   Packets of different requests go out in the order their jobs finish, which
