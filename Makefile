@@ -7,6 +7,7 @@ JOBS ?= $(shell nproc)
 
 BUILD := build
 RUN := scripts/run_check.sh
+RUN_ID := $(shell date +%s.%N)-$(shell echo $$$$)
 export TMPDIR ?= /tmp
 
 SIMARGS := +verilator+rand+reset+2 +verilator+seed+7
@@ -37,6 +38,7 @@ $(BUILD):
 
 results-clear: | $(BUILD)
 	@rm -f $(BUILD)/results.txt
+	@echo $(RUN_ID) >$(BUILD)/results.run
 
 summary:
 	@scripts/summary.sh
@@ -53,7 +55,7 @@ lint: | $(BUILD)
 	  echo "lint_verilator_$$name $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/common.f -f rtl/core.f --top-module slx_core $$params"; \
 	  echo "lint_slang_$$name $(SLANG) -q -f rtl/common.f -f rtl/core.f --top slx_core $$params"; \
 	done >>$(BUILD)/lint.cmds
-	@xargs -P 4 -L 1 $(RUN) <$(BUILD)/lint.cmds
+	@xargs -P $(JOBS) -L 1 $(RUN) <$(BUILD)/lint.cmds
 
 # ELABORATION
 elab:
@@ -83,7 +85,7 @@ test-unit:
 	@$(RUN) unit_key scripts/unit.sh key
 
 test-core:
-	@scripts/core_tests.sh
+	@JOBS=$(JOBS) scripts/core_tests.sh
 
 # Every build of dv/top/configs.list, with the check names of scripts/top_tests.sh.
 test-top:
@@ -104,8 +106,10 @@ formal-ci: results-clear formal-quick summary
 formal-quick:
 	@for proof in $(FORMAL_CI_PROOFS); do $(RUN) formal_$$proof scripts/formal.sh $$proof; done
 
+# A check that this invocation has already passed on the unmutated tree
+# stands as the baseline of its rows.
 mutants:
-	@$(RUN) mutants $(PYTHON) scripts/mutants.py run --jobs $(JOBS)
+	@$(RUN) mutants $(PYTHON) scripts/mutants.py run --jobs $(JOBS) --run-id $(RUN_ID)
 
 mutant-proofs:
 	@scripts/mutant_proofs.sh

@@ -1,13 +1,22 @@
 #!/usr/bin/env bash
 # Builds the core testbench at each width and runs the model's vector sets,
 # recording each run as core_SET_MODE.
-# Usage: core_tests.sh [WIDTH ...]
+# Usage: core_tests.sh [WIDTH ... | core_SET_MODE]
+# A check name builds its width alone and runs only that run.
 set -uo pipefail
-widths=${*:-8 16 64 256 1024}
+only=
+if [[ ${1:-} == core_* ]]; then
+  only=${1#core_}
+  widths=$(echo "$only" | sed -n 's/^.*_W\([0-9]*\)_.*$/\1/p')
+else
+  widths=${*:-8 16 64 256 1024}
+fi
 jobs=${JOBS:-$(nproc)}
 export vec=build/coretb/vec
 mkdir -p "$vec"
-scripts/run_check.sh core_vectors python3 dv/model/gen_vectors.py "$vec" --seed 1 --count 200
+subset=()
+[ -n "$only" ] && subset=(--widths "$widths" --sets "${only%%_*}")
+scripts/run_check.sh core_vectors python3 dv/model/gen_vectors.py "$vec" --seed 1 --count 200 "${subset[@]}"
 
 build() {
   verilator --binary --timing --assert -x-assign unique -x-initial unique -Wall -Wno-UNUSED \
@@ -66,6 +75,16 @@ export -f run
   done
 } >build/coretb/runs.txt
 
+if [ -n "$only" ]; then
+  awk -v only="$only" '$2 "_" $3 == only' build/coretb/runs.txt >build/coretb/runs.one
+  mv build/coretb/runs.one build/coretb/runs.txt
+  if [ ! -s build/coretb/runs.txt ]; then
+    echo "FAIL core_$only" >>build/results.txt
+    echo "no core run named core_$only"
+    exit 0
+  fi
+fi
+
 # model traces for the halt runs, which read the first 100 jobs of a set
 awk '$3 == "halt" && $2 !~ /exhaustive/ {print $1, $2}' build/coretb/runs.txt | sort -u |
   while read -r w set; do
@@ -77,7 +96,7 @@ xargs -P "$jobs" -L 1 bash -c 'scripts/run_check.sh core_${1}_$2 bash -c "run $0
 
 # The constant-time count must agree across the shards of one set: one
 # count per opcode.
-if [[ " $widths " == *" 8 "* ]]; then
+if [ -z "$only" ] && [[ " $widths " == *" 8 "* ]]; then
   pairs=$(cat build/coretb/exhaustive_W8_ct_s*.log 2>/dev/null |
     sed -n 's/^ct \([A-Z]*\) w=\([0-9]*\): [0-9]* jobs, \([0-9]*\) cycles.*/\1 \2 \3/p' | sort -u)
   ops=$(echo "$pairs" | awk 'NF {print $1}' | sort -u | wc -l)

@@ -2,7 +2,9 @@
 import argparse
 import concurrent.futures
 import hashlib
+import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -244,10 +246,8 @@ def test_command(tree, test):
         match = re.search(r"run_check\.sh\s+" + re.escape(test) + r"\s+(.*)$", line)
         if match:
             return match.group(1)
-    core = re.fullmatch(r"core_\w+_W(\d+)_\w+", test)
-    if core:
-        # Every run at that width goes, and the recorded result of this one decides.
-        return f"scripts/core_tests.sh {core.group(1)} && grep -qx 'PASS {test}' build/results.txt"
+    if re.fullmatch(r"core_\w+_W\d+_\w+", test):
+        return f"scripts/core_tests.sh {test} && grep -qx 'PASS {test}' build/results.txt"
     top = re.fullmatch(r"top_(\w+)_c(\d+)_w(\d+)", test)
     if top and (tree / "dv" / "top" / "tests.list").exists():
         name, cores, width = top.groups()
@@ -268,16 +268,67 @@ def module_check(tree, file):
     return result.returncode == 0, result.stderr[-2000:]
 
 
+def object_folder(test):
+    """Verilator output folder of the testbench that a check builds."""
+    unit = re.fullmatch(r"unit_(\w+)", test)
+    if unit:
+        return Path("build") / f"unit_{unit.group(1)}"
+    core = re.fullmatch(r"core_\w+_W(\d+)_\w+", test)
+    if core:
+        return Path("build") / "coretb" / f"w{core.group(1)}"
+    top = re.fullmatch(r"top_\w+_c(\d+)_w(\d+)", test)
+    if top:
+        return Path("build") / "top" / f"c{top.group(1)}_w{top.group(2)}"
+    return None
+
+
+def seed(tree, test):
+    """Copies the unmutated build of the check's testbench, times kept, into the copy."""
+    folder = object_folder(test)
+    if folder and (ROOT / folder).is_dir():
+        shutil.copytree(ROOT / folder, tree / folder, symlinks=True, dirs_exist_ok=True)
+
+
+def seeded_make(arguments):
+    """Make for Verilator's build step in a seeded copy.
+
+    Verilator rewrites every output file, so each file whose text matches the
+    unmutated build gets that build's time back first, and make then compiles
+    only what the mutant changed. Nothing is restored when the Verilator
+    command lines differ.
+    """
+    base = os.environ.get("SLX_SEED_ROOT")
+    if base and "-C" in arguments:
+        folder = Path(arguments[arguments.index("-C") + 1])
+        reference = Path(base) / folder
+        stamps = list(folder.glob("*__verFiles.dat"))
+
+        def command_line(path):
+            lines = path.read_text(errors="replace").splitlines() if path.exists() else []
+            return next((line for line in lines if line.startswith("C ")), None)
+
+        if len(stamps) == 1 and command_line(stamps[0]) == command_line(reference / stamps[0].name):
+            for new in folder.iterdir():
+                old = reference / new.name
+                if new.is_file() and old.is_file() and new.read_bytes() == old.read_bytes():
+                    times = old.stat()
+                    os.utime(new, ns=(times.st_atime_ns, times.st_mtime_ns))
+    os.execvp("make", ["make"] + arguments)
+
+
 def run_test(tree, test, timeout):
     command = test_command(tree, test)
     if command is None:
         return "no-test", f"no check {test} in make test"
+    seed(tree, test)
+    environment = dict(os.environ, SLX_SEED_ROOT=str(ROOT))
+    environment["MAKE"] = " ".join(shlex.quote(part) for part in (sys.executable, str(Path(__file__).resolve()), "make"))
     log = tree / "build" / "mutant.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     try:
         with open(log, "w") as out:
             result = subprocess.run(["bash", "-c", command], cwd=tree, stdout=out,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
+                                    stderr=subprocess.STDOUT, timeout=timeout, env=environment)
     except subprocess.TimeoutExpired:
         # A wall-clock time-out is no kill, only the testbench's own watchdog is.
         return "timeout", f"no result after {timeout} s"
@@ -305,10 +356,33 @@ def run_row(row, timeout):
     return run_test(tree, row["test"], timeout)
 
 
-def baseline(test, timeout):
+def recorded(run_id):
+    """Results of the checks that this make invocation has already run on the unmutated tree."""
+    stamp = ROOT / "build" / "results.run"
+    results = ROOT / "build" / "results.txt"
+    if not run_id or not stamp.exists() or stamp.read_text().strip() != run_id or not results.exists():
+        return {}
+    found = {}
+    for line in results.read_text().splitlines():
+        words = line.split()
+        if len(words) == 2 and words[0] in ("PASS", "FAIL"):
+            found.setdefault(words[1], set()).add(words[0])
+    return found
+
+
+def baseline(test, timeout, found):
+    if test in found:
+        if found[test] == {"PASS"}:
+            return "survived", "passed earlier in this run"
+        return "killed", "failed earlier in this run"
     tree = WORK / f"base_{test}"
     copy_tree(tree)
     return run_test(tree, test, timeout)
+
+
+def cost(row):
+    """Rough build and run time of a row's check, longest first."""
+    return {"top": 0, "core": 1}.get(row["test"].split("_", 1)[0], 2)
 
 
 def run(args):
@@ -318,11 +392,14 @@ def run(args):
     if args.select:
         rows = [r for r in rows if r["id"] in args.select or r["unit"] in args.select]
     results = {}
+    found = recorded(args.run_id)
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        bases = {t: pool.submit(baseline, t, args.timeout) for t in {r["test"] for r in rows}}
+        bases = {t: pool.submit(baseline, t, args.timeout, found) for t in sorted({r["test"] for r in rows})}
         bases = {t: f.result() for t, f in bases.items()}
+        for test, (state, note) in sorted(bases.items()):
+            print(f"baseline {test}: {state} {note}".rstrip())
         jobs = {}
-        for row in rows:
+        for row in sorted(rows, key=cost):
             state, note = bases[row["test"]]
             if state != "survived":
                 results[row["id"]] = ("no-test", f"unmutated {row['test']} does not pass: {state} {note}")
@@ -369,6 +446,8 @@ def relocate(args):
 
 
 def main():
+    if sys.argv[1:2] == ["make"]:
+        seeded_make(sys.argv[2:])
     parser = argparse.ArgumentParser(description="One-line RTL mutants, drawn once and run against their tests.")
     sub = parser.add_subparsers(dest="command", required=True)
     p_draw = sub.add_parser("draw", help="draw lines and write the table")
@@ -384,6 +463,7 @@ def main():
     p_run.add_argument("select", nargs="*", help="row ids or unit names, all rows if none")
     p_run.add_argument("--jobs", type=int, default=4)
     p_run.add_argument("--timeout", type=int, default=900, help="seconds per test")
+    p_run.add_argument("--run-id", default="", help="make invocation whose recorded results stand as baselines")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
