@@ -316,12 +316,13 @@ def seeded_make(arguments):
     os.execvp("make", ["make"] + arguments)
 
 
-def run_test(tree, test, timeout):
+def run_test(tree, test, timeout, jobs):
     command = test_command(tree, test)
     if command is None:
         return "no-test", f"no check {test} in make test"
     seed(tree, test)
-    environment = dict(os.environ, SLX_SEED_ROOT=str(ROOT))
+    # The same JOBS as make test gives the same Verilator command line.
+    environment = dict(os.environ, SLX_SEED_ROOT=str(ROOT), JOBS=str(jobs))
     environment["MAKE"] = " ".join(shlex.quote(part) for part in (sys.executable, str(Path(__file__).resolve()), "make"))
     log = tree / "build" / "mutant.log"
     log.parent.mkdir(parents=True, exist_ok=True)
@@ -340,7 +341,7 @@ def run_test(tree, test, timeout):
     return ("survived", "") if result.returncode == 0 else ("killed", f"exit {result.returncode}")
 
 
-def run_row(row, timeout):
+def run_row(row, timeout, jobs):
     tree = WORK / row["id"]
     copy_tree(tree)
     path = tree / row["file"]
@@ -353,7 +354,7 @@ def run_row(row, timeout):
     builds, message = module_check(tree, row["file"])
     if not builds:
         return "no-build", message.strip().splitlines()[0] if message.strip() else ""
-    return run_test(tree, row["test"], timeout)
+    return run_test(tree, row["test"], timeout, jobs)
 
 
 def recorded(run_id):
@@ -370,14 +371,14 @@ def recorded(run_id):
     return found
 
 
-def baseline(test, timeout, found):
+def baseline(test, timeout, jobs, found):
     if test in found:
         if found[test] == {"PASS"}:
             return "survived", "passed earlier in this run"
         return "killed", "failed earlier in this run"
     tree = WORK / f"base_{test}"
     copy_tree(tree)
-    return run_test(tree, test, timeout)
+    return run_test(tree, test, timeout, jobs)
 
 
 def cost(row):
@@ -394,7 +395,7 @@ def run(args):
     results = {}
     found = recorded(args.run_id)
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        bases = {t: pool.submit(baseline, t, args.timeout, found) for t in sorted({r["test"] for r in rows})}
+        bases = {t: pool.submit(baseline, t, args.timeout, args.jobs, found) for t in sorted({r["test"] for r in rows})}
         bases = {t: f.result() for t, f in bases.items()}
         for test, (state, note) in sorted(bases.items()):
             print(f"baseline {test}: {state} {note}".rstrip())
@@ -404,7 +405,7 @@ def run(args):
             if state != "survived":
                 results[row["id"]] = ("no-test", f"unmutated {row['test']} does not pass: {state} {note}")
             else:
-                jobs[row["id"]] = pool.submit(run_row, row, args.timeout)
+                jobs[row["id"]] = pool.submit(run_row, row, args.timeout, args.jobs)
         for key, future in jobs.items():
             results[key] = future.result()
     killed = failed = 0

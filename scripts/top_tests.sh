@@ -56,15 +56,19 @@ done <build/top/configs.txt | sort -k2,2nr -s >build/top/runs.txt
 # which takes a third off the build (mutant runs repeat it) while every test
 # still runs in seconds. The testbench forces the reset synchronizer at time
 # zero, which Verilator reports as a second driver of that flop.
+# The mutant rows rebuild the one-core W = 64 testbench, so its C++ goes into
+# eight compile groups instead of one. A mutant then recompiles about an
+# eighth of the code, while the full build takes about 40% longer.
 build_one() {
   local w=$1 cores=$2 contexts=$3 threads=$4
-  local name fast=-O1
+  local name fast=-O1 groups=()
   name=$(config_name "$w" "$cores" "$contexts")
   [ "$w" -le 64 ] && fast=-O0
+  [ "$name" = c1_w64 ] && groups=(--output-groups 8)
   mkdir -p "build/top/$name"
   scripts/run_check.sh "build_top_$name" verilator --binary --timing --assert \
     -x-assign unique -x-initial unique -Wno-WIDTH -Wno-MULTIDRIVEN --replication-limit 16384 -O2 \
-    -MAKEFLAGS "OPT_FAST=$fast OPT_SLOW=-O0 OPT_GLOBAL=$fast" --output-split-cfuncs 2000 \
+    -MAKEFLAGS "OPT_FAST=$fast OPT_SLOW=-O0 OPT_GLOBAL=$fast" --output-split-cfuncs 2000 "${groups[@]}" \
     --top-module tb_slx_top -GW="$w" -GNUM_CORES="$cores" -GNUM_CTX="$contexts" \
     -Mdir "build/top/$name" -f rtl/top.f -f dv/top/tb.f -o sim -j "$threads"
 }
