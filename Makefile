@@ -26,11 +26,12 @@ TOP_CONFIGS := top_w64_c1_x8:-GW=64:-GNUM_CORES=1:-GNUM_CTX=8 \
 CORE_CONFIGS := core_w8:-GW=8 core_w16:-GW=16 core_w64:-GW=64 core_w1024:-GW=1024
 
 .PHONY: all ci lint test elab formal formal-ci formal-quick mutants nct perf faults synth pnr clean summary \
-	test-model test-unit test-core test-top results-clear coverage mutant-proofs
+	test-model test-unit test-core test-top results-clear coverage mutant-proofs \
+	test-coverage coverage-check
 
 all: ci
 
-ci: results-clear lint test elab formal-quick mutants summary
+ci: results-clear lint test-coverage coverage-check elab formal-quick mutants summary
 
 $(BUILD):
 	@mkdir -p $(BUILD)
@@ -110,9 +111,18 @@ mutants:
 mutant-proofs:
 	@scripts/mutant_proofs.sh
 
-# COVERAGE, outside the per-landing CI
-coverage:
-	@JOBS=3 scripts/coverage.sh 90
+# COVERAGE
+# make ci runs the tests once with coverage on, then checks the merged data.
+test-coverage:
+	@rm -rf $(BUILD)/coverage
+	@COVERAGE=1 $(MAKE) --no-print-directory test
+
+coverage-check:
+	@$(RUN) coverage scripts/coverage.sh 90
+
+coverage: results-clear test-coverage coverage-check
+	@cat $(BUILD)/logs/coverage.log
+	@scripts/summary.sh
 
 # TARGET CAMPAIGNS, outside the per-landing CI
 perf:

@@ -9,8 +9,17 @@ export vec=build/coretb/vec
 mkdir -p "$vec"
 scripts/run_check.sh core_vectors python3 dv/model/gen_vectors.py "$vec" --seed 1 --count 200
 
+# With COVERAGE=1 every run writes build/coverage/dat/CHECK.dat.
+coverage=
+if [ "${COVERAGE:-0}" = 1 ]; then
+  coverage="--coverage-line --coverage-user dv/core/slx_core_cover.sv"
+  mkdir -p build/coverage/dat
+fi
+export coverage
+
 build() {
-  verilator --binary --timing --assert -x-assign unique -x-initial unique -Wall -Wno-UNUSED \
+  # shellcheck disable=SC2086
+  verilator $coverage --binary --timing --assert -x-assign unique -x-initial unique -Wall -Wno-UNUSED \
     -O2 -CFLAGS -O1 -f rtl/common.f -f rtl/core.f dv/core/tb_slx_core.sv \
     --top-module tb_slx_core -GW="$1" -GNUM_CTX=8 -Mdir "build/coretb/w$1" -o tb -j 2
 }
@@ -22,6 +31,7 @@ run() {
   local w=$1 set=$2 label=$3
   shift 3
   local log=build/coretb/${set}_$label.log
+  [ -n "$coverage" ] && set -- "$@" "+verilator+coverage+file+build/coverage/dat/core_${set}_$label.dat"
   "build/coretb/w$w/tb" +verilator+rand+reset+2 +VEC="$vec/$set.txt" +SEED=1 "$@" >"$log" 2>&1 &&
     grep -Eq '^[0-9]+ passed, 0 failed' "$log"
 }
@@ -65,6 +75,7 @@ export -f run
     done
   done
 } >build/coretb/runs.txt
+[ -n "$coverage" ] && awk '{print "core_" $2 "_" $3}' build/coretb/runs.txt >>build/coverage/expected.txt
 
 # model traces for the halt runs, which read the first 100 jobs of a set
 awk '$3 == "halt" && $2 !~ /exhaustive/ {print $1, $2}' build/coretb/runs.txt | sort -u |

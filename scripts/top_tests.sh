@@ -50,6 +50,15 @@ while read -r w cores contexts words; do
   done
 done <build/top/configs.txt | sort -k2,2nr -s >build/top/runs.txt
 
+# With COVERAGE=1 every run writes build/coverage/dat/CHECK.dat.
+coverage=
+if [ "${COVERAGE:-0}" = 1 ]; then
+  coverage="--coverage-line --coverage-user"
+  mkdir -p build/coverage/dat
+  awk '{print "top_" $5 "_" $1}' build/top/runs.txt >>build/coverage/expected.txt
+fi
+export coverage
+
 # The wide datapath puts a 2,052-bit '0 replication past the default limit.
 # Constructors and initial blocks run once, so they are compiled without
 # optimization to shorten the wide builds. At W = 64 nothing is optimized,
@@ -62,7 +71,8 @@ build_one() {
   name=$(config_name "$w" "$cores" "$contexts")
   [ "$w" -le 64 ] && fast=-O0
   mkdir -p "build/top/$name"
-  scripts/run_check.sh "build_top_$name" verilator --binary --timing --assert \
+  # shellcheck disable=SC2086
+  scripts/run_check.sh "build_top_$name" verilator $coverage --binary --timing --assert \
     -x-assign unique -x-initial unique -Wno-WIDTH -Wno-MULTIDRIVEN --replication-limit 16384 -O2 \
     -MAKEFLAGS "OPT_FAST=$fast OPT_SLOW=-O0 OPT_GLOBAL=$fast" --output-split-cfuncs 2000 \
     --top-module tb_slx_top -GW="$w" -GNUM_CORES="$cores" -GNUM_CTX="$contexts" \
@@ -95,8 +105,10 @@ run_one() {
   else
     cp "$dir/$test.all" "$dir/$test.vec"
   fi
+  local dat=()
+  [ -n "$coverage" ] && dat=("+verilator+coverage+file+build/coverage/dat/top_${test}_$name.dat")
   timeout "$TOP_TIME_LIMIT" "$dir/sim" +TEST="$test" +VECTORS="$dir/$test.vec" +SEED=1 +verilator+seed+1 \
-    +verilator+rand+reset+2 >"$dir/$test.log" 2>&1
+    +verilator+rand+reset+2 "${dat[@]}" >"$dir/$test.log" 2>&1
   grep -q "^TEST $test PASS" "$dir/$test.log"
 }
 export -f run_one

@@ -8,7 +8,18 @@ dir=build/unit_$name
 mkdir -p "$dir"
 files=$(ls dv/unit/$name/*.sv)
 top=$(basename "$(ls dv/unit/$name/tb_*.sv | head -n 1)" .sv)
+
+# With COVERAGE=1 the run writes build/coverage/dat/unit_NAME.dat.
+coverage=()
+run_coverage=()
+if [ "${COVERAGE:-0}" = 1 ]; then
+  coverage=(--coverage-line --coverage-user)
+  run_coverage=(+verilator+coverage+file+build/coverage/dat/unit_$name.dat)
+  mkdir -p build/coverage/dat
+  echo "unit_$name" >>build/coverage/expected.txt
+fi
+
 verilator --binary --timing --assert -j "$(nproc)" -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS -O1 \
-  -f rtl/top.f -Idv/unit/$name --top-module "$top" -Mdir "$dir" "$@" $files >/dev/null
-"$dir/V$top" +verilator+rand+reset+2 +verilator+seed+7
+  -f rtl/top.f -Idv/unit/$name --top-module "$top" -Mdir "$dir" "${coverage[@]}" "$@" $files >/dev/null
+"$dir/V$top" +verilator+rand+reset+2 +verilator+seed+7 "${run_coverage[@]}"
