@@ -260,46 +260,99 @@ checks the length, data and status of every secret result packet.
 Coverage
 --------
 
-``make coverage`` builds the unit testbenches, the core testbench at W = 16
-and the top-level testbench at W = 64 with two cores, all with Verilator line
-coverage (``--coverage-line``, which also counts every arm of an ``if`` or
-``case`` as a point), into ``build/coverage``. It runs this subset:
+Coverage is collected from the runs of ``make test`` themselves. With
+``COVERAGE=1`` in the environment, ``scripts/unit.sh``,
+``scripts/core_tests.sh`` and ``scripts/top_tests.sh`` build with
+``--coverage-line --coverage-user``, and every run writes its own data file
+``build/coverage/dat/CHECK.dat``, named after its check. Before it builds
+anything, each script adds the runs it will start to
+``build/coverage/expected.txt``. ``dv/coverage/coverage.vlt`` turns line
+counting off for ``dv/`` and ``formal/``, because the testbench counters only
+slow the runs. Covergroups are not affected by it.
 
-- the six unit testbenches of ``make test`` and the key unit testbench;
-- the W = 16 corner set in fast mode, with aborts, with resets, with one and
-  two upsets (also at the result port) and with secret aborts, and the W = 16
-  random set in constant-time mode;
-- every W = 64 top-level test of ``dv/top/tests.list`` except ``finding2``.
+``make ci`` runs the tests once in this way and then the recorded check
+``coverage`` (``scripts/coverage.sh``). ``make coverage`` runs the same two
+steps on its own and prints the figures. ``make test`` builds without
+coverage, and the mutant runner still takes its commands from its dry run.
 
-The data files are merged with ``verilator_coverage``, and only points in
-``rtl/`` count. Line and branch points are reported apart, and the target
-fails if either is below 90%. A point can be left out only by a line of
-``dv/coverage/exclusions.txt``, which names the file or the file and line,
-then the reason. Any failed run, missing data file or unparsed line of the
-merged report fails the target, and so does an RTL module with no coverage
-data that is not excluded.
+The check merges the data files with ``verilator_coverage`` and counts:
 
-``make coverage`` gave these figures on the current RTL, with the five
-exclusions of ``dv/coverage/exclusions.txt``:
+- line points of ``rtl/``, one for each source line of a statement block;
+- branch points of ``rtl/``, one for each arm of an ``if``, a ``case`` or a
+  conditional operator;
+- every bin and cross bin of every covergroup in the data, and every cover
+  property of the RTL.
 
-========  ======================  ======
-Points    Covered                 Target
-========  ======================  ======
-Lines     2,366 of 2,433 (97.3%)  90%
-Branches  8,035 of 8,774 (91.6%)  90%
-========  ======================  ======
+A line or branch point is counted once for its place in the source, and it is
+hit when any instance of its module hits it in any run of any build. The check
+fails when:
 
-Line points are merged over instances, but branch points are counted once
-per instance, as the merged report lists them. Most missed branch points are
-in ``slx_stage``, ``slx_fifo`` and ``slx_seq``, and
-``build/coverage/missed.txt`` lists every one.
+- lines or branches are below 90%;
+- a bin or an RTL cover property is never hit and is not excluded;
+- a run listed in ``expected.txt`` left no data file;
+- a line of the merged data does not parse;
+- an RTL module that is not excluded has no points at all.
 
-With every testbench already built, ``make coverage`` takes about 25 seconds
-on three cores. A first build takes much longer, mostly for the top-level
-testbench, whose coverage build took over half an hour on a loaded 8-core
-machine.
+``build/coverage/missed.txt`` lists every missed point.
+``dv/coverage/exclusions.txt`` holds every exclusion with its reason, one to a
+line. An exclusion names a file, a file and line (``FILE:LINE``), a line range
+(``FILE:FIRST-LAST``) or a bin (``cover:GROUP.POINT.BIN``). An excluded bin
+that is missing from the data fails the check, so that no stale exclusion
+stays.
 
-The cover points of the table above are not yet written as covergroups.
+Unit and core cover points
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit testbench has a file ``slx_UNIT_cover.sv`` next to it, which binds a
+module of covergroups to the unit's ports. The core testbench adds
+``dv/core/slx_core_cover.sv`` and the ``slx_ctl`` covergroup of the reduction
+loop test when it is built with coverage. Bins are plain values and crosses.
+
+==================  ===================  ==============================================================
+Covergroup          Test                 Bins
+==================  ===================  ==============================================================
+slx_fifo_cg         unit_fifo            empty, partial and full, push and pop (idle, refused or held,
+                                         taken) and their cross, clear at each level
+slx_ctl_cg          unit_red_loop, core  every command, each select line of a (9) and u (26) in the
+                                         first slice, sign of delta in ITER, zero_run_o
+slx_ring_state_cg   unit_ring            every context state crossed with idle
+slx_ring_flow_cg    unit_ring            descriptor fetch and dispatch stalled and taken, abort, bad
+                                         pointer, record error
+slx_ring_error_cg   unit_ring            each descriptor check status and ABORTED on the error path,
+                                         error path stalled
+slx_stage_job_cg    unit_stage           staged status (DONE, ZERO_OPERAND, RANGE_ERROR, READ_ERROR)
+                                         crossed with the opcode, common power crossed with swap
+slx_stage_flow_cg   unit_stage           dispatch and operand read stalled and taken, staged job held,
+                                         abort, abort with a read pending, release
+slx_dma_axi_cg      unit_dma             each R response on a middle and a last beat, each B response,
+                                         AR, AW and W stalls
+slx_dma_grant_cg    unit_dma             a request taken from each read client
+slx_dma_client_cg   unit_dma             read clients in contention, write request stalled and taken,
+                                         write done with and without error
+slx_cpl_result_cg   unit_cpl             results of each core, each core status crossed with secret,
+                                         rerun
+slx_cpl_flow_cg     unit_cpl             each descriptor check status, secret result words stalled and
+                                         taken, their final status, write error, record error,
+                                         interrupts, rerun and fault counts
+slx_key_port_cg     unit_key             request stalled and taken, operand word (middle, last, error),
+                                         operand stall, result stalled and taken, result status
+slx_key_grant_cg    unit_key             a grant to each core
+slx_key_slot_cg     unit_key             both cores waiting, a failed slot, a dropped word, abort
+slx_core_job_cg     core                 opcode crossed with mode and secret, common power, swap
+slx_core_result_cg  core                 each status crossed with mode, rerun
+slx_core_flow_cg    core                 result stalled, result slot busy, abort while busy, halted,
+                                         debug step
+==================  ===================  ==============================================================
+
+The cover points of the top-level table above belong in the top-level
+testbench (``dv/top/slx_tb_cover.svh``), which does not have them yet. Once
+they are built in, the check counts their bins like those of any other
+covergroup.
+
+Results
+~~~~~~~
+
+RESULTS_PLACEHOLDER
 
 Proofs
 ------

@@ -11,16 +11,18 @@ scripts/run_check.sh core_vectors python3 dv/model/gen_vectors.py "$vec" --seed 
 
 # With COVERAGE=1 every run writes build/coverage/dat/CHECK.dat.
 coverage=
+cover_files=
 if [ "${COVERAGE:-0}" = 1 ]; then
-  coverage="--coverage-line --coverage-user dv/core/slx_core_cover.sv"
+  coverage="--coverage-line --coverage-user dv/coverage/coverage.vlt"
+  cover_files="dv/core/slx_core_cover.sv dv/unit/red_loop/slx_ctl_cover.sv"
   mkdir -p build/coverage/dat
 fi
-export coverage
+export coverage cover_files
 
 build() {
   # shellcheck disable=SC2086
   verilator $coverage --binary --timing --assert -x-assign unique -x-initial unique -Wall -Wno-UNUSED \
-    -O2 -CFLAGS -O1 -f rtl/common.f -f rtl/core.f dv/core/tb_slx_core.sv \
+    -O2 -CFLAGS -O1 -f rtl/common.f -f rtl/core.f dv/core/tb_slx_core.sv $cover_files \
     --top-module tb_slx_core -GW="$1" -GNUM_CTX=8 -Mdir "build/coretb/w$1" -o tb -j 2
 }
 export -f build

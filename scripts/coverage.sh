@@ -100,7 +100,7 @@ if not lines:
     sys.exit("no RTL line points in the coverage data")
 
 # A module that no run reached has no points at all, so it fails here.
-seen = {source for source, _ in lines}
+seen = {key[0] for key in lines} | {key[0] for key in branches}
 unseen = [str(p) for p in sorted(Path("rtl").rglob("*.sv"))
           if re.search(r"^\s*module\b", p.read_text(), re.M) and str(p) not in seen | files]
 if unseen:
@@ -127,7 +127,7 @@ line_share = 100.0 * line_hit / line_all
 branch_share = 100.0 * branch_hit / max(branch_all, 1)
 print(f"lines      {line_hit} of {line_all}, {line_share:.2f}% (target {target:.0f}%)")
 print(f"branches   {branch_hit} of {branch_all}, {branch_share:.2f}% (target {target:.0f}%)")
-print(f"cover bins {cover_hit} of {cover_all}, {len(bins)} excluded (target all)")
+print(f"covers     {cover_hit} of {cover_all} bins and RTL cover properties, {len(bins)} excluded (target all)")
 for name, c in sorted(counted.items()):
     if c == 0:
         print(f"bin never hit: {name}")

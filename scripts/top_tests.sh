@@ -53,7 +53,7 @@ done <build/top/configs.txt | sort -k2,2nr -s >build/top/runs.txt
 # With COVERAGE=1 every run writes build/coverage/dat/CHECK.dat.
 coverage=
 if [ "${COVERAGE:-0}" = 1 ]; then
-  coverage="--coverage-line --coverage-user"
+  coverage="--coverage-line --coverage-user dv/coverage/coverage.vlt"
   mkdir -p build/coverage/dat
   awk '{print "top_" $5 "_" $1}' build/top/runs.txt >>build/coverage/expected.txt
 fi

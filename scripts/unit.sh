@@ -13,7 +13,7 @@ top=$(basename "$(ls dv/unit/$name/tb_*.sv | head -n 1)" .sv)
 coverage=()
 run_coverage=()
 if [ "${COVERAGE:-0}" = 1 ]; then
-  coverage=(--coverage-line --coverage-user)
+  coverage=(--coverage-line --coverage-user dv/coverage/coverage.vlt)
   run_coverage=(+verilator+coverage+file+build/coverage/dat/unit_$name.dat)
   mkdir -p build/coverage/dat
   echo "unit_$name" >>build/coverage/expected.txt

@@ -16,13 +16,6 @@ module slx_dma_cover
     input dma_wr_done_t          wr_done_o
 );
 
-  function automatic int unsigned client_of(input logic [NR-1:0] granted);
-    for (int client = 0; client < NR; client++) begin
-      if (granted[client]) return client;
-    end
-    return NR;
-  endfunction
-
   logic read_beat;
   logic write_response;
   assign read_beat = axi_rsp_i.r_valid && axi_req_o.r_ready;
@@ -57,10 +50,13 @@ module slx_dma_cover
   endgroup
 
   // CLIENTS
-  covergroup slx_dma_client_cg;
-    granted: coverpoint client_of(rd_req_valid_i & rd_req_ready_o) {
+  covergroup slx_dma_grant_cg with function sample (int unsigned client);
+    granted: coverpoint client {
       bins client[] = {[0 : NR - 1]};
     }
+  endgroup
+
+  covergroup slx_dma_client_cg;
     contention: coverpoint $countones(rd_req_valid_i) > 1 {
       bins hit = {1'b1};
     }
@@ -73,12 +69,16 @@ module slx_dma_cover
   // verilog_format: on
 
   slx_dma_axi_cg axi_cg = new();
+  slx_dma_grant_cg grant_cg = new();
   slx_dma_client_cg client_cg = new();
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
       axi_cg.sample();
       client_cg.sample();
+      for (int c = 0; c < NR; c++) begin
+        if (rd_req_valid_i[c] && rd_req_ready_o[c]) grant_cg.sample(c);
+      end
     end
   end
 

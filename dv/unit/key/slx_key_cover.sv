@@ -24,13 +24,6 @@ module slx_key_cover
     input logic [        7:0]      key_out_status_o
 );
 
-  function automatic int unsigned core_of(input logic [NC-1:0] granted);
-    for (int core = 0; core < NC; core++) begin
-      if (granted[core]) return core;
-    end
-    return NC;
-  endfunction
-
   logic word_in;
   assign word_in = key_in_valid_i && key_in_ready_o;
 
@@ -63,10 +56,13 @@ module slx_key_cover
   endgroup
 
   // SLOTS, FAILURES AND ABORTS
-  covergroup slx_key_slot_cg;
-    grant: coverpoint core_of(stage_grant_o) iff (|stage_grant_o) {
+  covergroup slx_key_grant_cg with function sample (int unsigned core);
+    granted: coverpoint core {
       bins core[] = {[0 : NC - 1]};
     }
+  endgroup
+
+  covergroup slx_key_slot_cg;
     waiting: coverpoint $countones(stage_req_valid_i) > 1 {
       bins hit = {1'b1};
     }
@@ -78,13 +74,17 @@ module slx_key_cover
   endgroup
   // verilog_format: on
 
-  slx_key_port_cg port_cg = new();
-  slx_key_slot_cg slot_cg = new();
+  slx_key_port_cg  port_cg = new();
+  slx_key_grant_cg grant_cg = new();
+  slx_key_slot_cg  slot_cg = new();
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
       port_cg.sample();
       slot_cg.sample();
+      for (int c = 0; c < NC; c++) begin
+        if (stage_grant_o[c]) grant_cg.sample(c);
+      end
     end
   end
 
