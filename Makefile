@@ -90,9 +90,10 @@ test-top:
 	@JOBS=$(JOBS) scripts/top_tests.sh
 
 # PROOFS AND MUTANTS
-FORMAL_PROOFS := shift zero algebra bezout termination ct order_cpl order_ring order_pdr
+FORMAL_PROOFS := shift zero algebra bezout bezout_wide termination ct order_cpl order_ring order_pdr
 
 formal: results-clear
+	@$(RUN) formal_ring_step $(PYTHON) formal/ring_step.py
 	@for proof in $(FORMAL_PROOFS); do JOBS=$(JOBS) $(RUN) formal_$$proof scripts/formal.sh $$proof; done
 	@scripts/summary.sh
 
