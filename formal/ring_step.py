@@ -181,6 +181,8 @@ def check_model(table, seed):
         for ct in (False, True):
             reduction = model.reduce(a0, b0, w, ct=ct, w=w, trace=True)
             state = model.start_state(a0, b0, w)
+            if state[:6] != (a0, b0, 1, 0, 0, 1):
+                problems.append(f"start state of ({a0}, {b0}) differs from INIT")
             for step in reduction.trace:
                 steps += 1
                 if step.case == "hold":
@@ -212,6 +214,7 @@ def check_model(table, seed):
 
 
 # SMT-LIB QUERIES
+# start: the start state of INIT meets the two identities.
 # ring: the two identities before the step and the exact divisions of the
 # row imply the two identities after it.
 # exact: the identities and the exact division of the value and its b0-side
@@ -271,6 +274,15 @@ def exact_query(row, residue):
     return "\n".join(lines) + "\n"
 
 
+def start_query():
+    start = Values(a=Term("a0"), b=Term("b0"), u=1, m=0, y=0, n=1)
+    start = Values(**{name: Term.wrap(getattr(start, name)) for name in STATE})
+    lines = header(["a0", "b0"])
+    lines.append(f"(assert (not (and {' '.join(identities(start))})))")
+    lines.append("(check-sat)")
+    return "\n".join(lines) + "\n"
+
+
 def odd_query():
     lines = header(["b0", "h"])
     lines.append("(assert (= b0 (+ (* 2 h) 1)))")
@@ -280,6 +292,7 @@ def odd_query():
 
 
 def queries(table):
+    yield "start", start_query()
     yield "odd", odd_query()
     for row in table:
         yield f"ring_{row.name}", ring_query(row)
