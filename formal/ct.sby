@@ -7,7 +7,10 @@
 # inverse and result port) are cut points that pass, as they do without an
 # upset. The zero flags of slx_red are cut points constrained only by the
 # termination proof's result (zero seen by the check after the run), and the
-# CPA's sign and unit flags are free in each copy.
+# CPA's sign and unit flags are free in each copy. The debug request is tied
+# idle. That is what the core sees while debug is not permitted, because
+# slx_regs refuses debug writes then and clears a halt or step one cycle
+# after the permission drops.
 # The proof thus covers control timing for any data and leaves the arithmetic
 # to the Bezout and termination proofs.
 # Bounded, depth 104. JobInDepth asserts that the first result has come by
