@@ -309,8 +309,8 @@ def solve(path, timeout):
     except (OSError, subprocess.TimeoutExpired) as error:
         return f"error: {error}"
     answer = result.stdout.strip()
-    if result.returncode != 0 and answer != "sat":
-        return answer or f"rc={result.returncode} {result.stderr.strip()[:80]}"
+    if result.returncode != 0:
+        return f"rc={result.returncode} {answer} {result.stderr.strip()[:80]}"
     return answer
 
 
