@@ -25,6 +25,20 @@ SLX_PARAMS_slx_core = W $(SLX_W) NUM_CTX 8
 SLX_PARAMS_slx_cpl = W $(SLX_W) NUM_CORES 1 NUM_CTX 8
 SLX_PARAMS_slx_key = NUM_CORES 1 NUM_CTX 8
 SLX_PARAMS_slx_top = W $(SLX_W) NUM_CORES 1 NUM_CTX 8
+
+# The units of slx_core run one at a time, at the width of slx_core.
+SLX_W_slx_seq = $(SLX_W_slx_core)
+SLX_W_slx_ctl = $(SLX_W_slx_core)
+SLX_W_slx_red = $(SLX_W_slx_core)
+SLX_W_slx_dbg = $(SLX_W_slx_core)
+SLX_W_slx_cpa = $(SLX_W_slx_core)
+SLX_W_slx_chk = $(SLX_W_slx_core)
+SLX_PARAMS_slx_seq = W $(SLX_W) NUM_CTX 8
+SLX_PARAMS_slx_ctl = W $(SLX_W)
+SLX_PARAMS_slx_red = W $(SLX_W)
+SLX_PARAMS_slx_dbg = W $(SLX_W)
+SLX_PARAMS_slx_cpa = W $(SLX_W)
+SLX_PARAMS_slx_chk = W $(SLX_W)
 ifeq ($(SLX_PARAMS_$(DESIGN)),)
 $(error unknown DESIGN $(DESIGN))
 endif
