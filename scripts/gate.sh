@@ -7,10 +7,22 @@ netlist=build/synth/slx_top_W128_NUM_CORES1/netlist.v
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 mkdir -p build/gate
 
+# The non-reset flop comes from dv/gate instead of the stock library.
+awk '/^module DFFHQx4_ASAP7_75t_R /{skip=1} !skip{print} /^endmodule/{skip=0}' \
+  "$cells"/asap7sc7p5t_SEQ_RVT_TT_220101.v >build/gate/seq_cells.v
+
 iverilog -g2012 -o build/gate/tb.vvp -s tb_slx_gate dv/gate/tb_slx_gate.sv "$netlist" \
-  "$cells"/*RVT*.v "$cells"/empty.v 2>build/gate/iverilog.log || {
+  dv/gate/slx_gate_flop.v build/gate/seq_cells.v "$cells"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_*.v \
+  "$cells"/empty.v 2>build/gate/iverilog.log || {
   tail -n 20 build/gate/iverilog.log
   exit 1
 }
-vvp -n build/gate/tb.vvp | tee build/gate/run.log
-grep -q '^1 passed, 0 failed' build/gate/run.log
+
+# RUNS
+# Reset and configuration from X, then the job from two random power-up states.
+vvp -n build/gate/tb.vvp +reset_only | tee build/gate/reset.log
+vvp -n build/gate/tb.vvp +power_up_random=0 | tee build/gate/job0.log
+vvp -n build/gate/tb.vvp +power_up_random=7 | tee build/gate/job7.log
+for run in reset job0 job7; do
+  grep -q '^1 passed, 0 failed' build/gate/$run.log
+done

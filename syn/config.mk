@@ -74,9 +74,9 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # TIMING REPAIR
-# Hold is repaired to 20 ps, because detailed routing took up to 2 ps of the
+# Hold is repaired to 5 ps, because detailed routing took up to 2 ps of the
 # hold slack left after global routing.
-export HOLD_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 5
 
 # SIGNOFF FIGURES
 export POST_FINAL_REPORT_TCL = $(SLX_ROOT)/syn/signoff.tcl

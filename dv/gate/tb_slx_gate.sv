@@ -479,6 +479,13 @@ module tb_slx_gate;
     register_write(12'h10c, CqBase[63:32]);
     register_write(12'h110, 32'h0000_0101);
     register_write(12'h124, 32'h0000_0101);
+
+    // A run from X ends here, before the datapath is used.
+    if ($test$plusargs("reset_only")) begin
+      report();
+      $finish;
+    end
+
     register_write(12'h114, 32'd1);
 
     progress("job submitted");
@@ -506,11 +513,15 @@ module tb_slx_gate;
     check_field("b_b low", memory[beat_index(ResAddr)+4], expected[4][127:0]);
     check_field("b_b high", memory[beat_index(ResAddr)+5], expected[4][255:128]);
 
+    report();
+    $finish;
+  end
+
+  task automatic report();
     if (errors == 0) $display("1 passed, 0 failed");
     else $display("0 passed, 1 failed (%0d errors)", errors);
     $fflush();
-    $finish;
-  end
+  endtask
 
   // Output is flushed at once, because the run is long and may be stopped.
   task automatic progress(input string step);
