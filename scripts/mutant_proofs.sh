@@ -5,7 +5,7 @@ set -u
 out=build/mutant_proofs
 mkdir -p "$out"
 ids=("$@")
-[ ${#ids[@]} -eq 0 ] && ids=(m22)
+[ ${#ids[@]} -eq 0 ] && ids=(m01 m06 m22)
 failed=0
 
 # The mutated copy is made from the table's row, so it follows the row's line and text.
@@ -32,6 +32,7 @@ PY
 
 for id in "${ids[@]}"; do
   case $id in
+    m01 | m06) module=slx_ctl proof=ctl_miter ;;
     m22) module=slx_chk proof=chk_miter ;;
     *) echo "FAIL $id has no proof"; failed=$((failed + 1)); continue ;;
   esac
