@@ -1,14 +1,15 @@
 [options]
 mode prove
 depth 1
-timeout 1800
+timeout 900
 
 [engines]
-smtbmc boolector
+abc scorr; pdr
 
 [script]
 read_slang -D FORMAL -D SLX_NO_ASSERT -I . slx_pkg.sv slx_core_pkg.sv slx_chk.sv slx_chk_mutant.sv slx_fv_chk_miter.sv --top slx_fv_chk_miter -G W=64
 prep -top slx_fv_chk_miter
+setundef -zero -init
 async2sync
 
 [files]
