@@ -61,30 +61,19 @@ minutes. That is for the issue author to decide.
 Failing checks
 --------------
 
-- ``check:mutants``: three of the 39 rows survive their tests, and one
-  waiver is used, on m04 (reason in the table). Rows m08 (``slx_regs``) and
-  m16 (``slx_stage``) left the table because their lines are gone: the halt
-  bit is now kept per core, and the staging read enables are built per slot.
+No recorded check is known to fail.
 
-  - m01 and m06 (``slx_ctl``, the zero-seen flag set on a command other than
-    ITER, and never set) pass ``unit_red_loop``. The case that killed m01
-    was written before the zero flag was aligned to updates for the debug
-    halt. Since then the lagged zero flag stays high through the holds that
-    follow the zero, so the zero-seen flag may be redundant and both faults
-    equivalent. This is not proved.
-  - m22 (``slx_chk``, default of the resolver valid) loads zeros into the
-    resolver in the idle and final states, where the next value is written
-    before it is read. ``make mutant-proofs`` runs a miter of ``slx_chk``
-    against the mutated copy, both cleared in the first cycle as the core's
-    sweep does, with invariants that tie the two copies' resolver registers
-    together in the states that read them. The base case passes, but the
-    induction step did not finish (boolector at depth 1 and bitwuzla at
-    depth 3 were each stopped after ten minutes), so the row is not waived.
+``check:mutants`` passes since its last three survivors were proved
+equivalent to the RTL (m01 and m06 in ``slx_ctl``, m22 in ``slx_chk``), as
+the test plan describes. After the proofs, only those three rows were rerun
+(``scripts/mutants.py run m01 m06 m22 --jobs 1``), and all three passed. The
+whole table was not rerun. m04 remains waived on reasoning alone, with no
+proof. The mutant proofs are SymbiYosys miters rather than eqy or mcy runs.
 
-  These checks kill former survivors: m30 by the check of ``unit_red_loop``
-  on the zero flags in the first cycle after reset, and m20 by the check of
-  the CPA lane flags after every reset in the core testbench
-  (``core_corners_W16_plain``).
+``make mutants`` takes a waiver as given and does not rerun the proofs. A
+change to ``slx_ctl`` or ``slx_chk`` that broke an equivalence would leave its
+row passing until ``make mutant-proofs`` is run, and that target is not part
+of ``make ci``.
 
 Proofs not closed
 -----------------

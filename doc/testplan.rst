@@ -419,3 +419,52 @@ Times are wall-clock for ``make formal-ci`` on one core of the build
 machine. ``make ci`` runs ``make formal-ci``, which also holds the shift,
 zero-detect and algebra proofs. As a check of the harness, a copy of ``slx_cpl_reorder`` that never
 clears a present bit after its read fails ``order_cpl`` at step 11.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds one-line faults of the RTL, drawn by
+``scripts/mutants.py`` with ``shuf`` from the lines of logic of each unit,
+half in control units and half in datapath units, with the fault picked from
+a fixed list of operators. ``make mutants`` applies each row to a copy of the
+tree and runs the check named in the row, and the row passes when that check
+fails. A row whose line no longer holds its old text leaves the table. Rows
+m08 (``slx_regs``) and m16 (``slx_stage``) left it this way, because the halt
+bit is now kept per core and the staging read enables are built per slot.
+
+A row that no check kills passes only with a reason in the waiver column. Four
+rows have one:
+
+- m04 (``slx_cpl``) is waived on reasoning alone, which the table gives.
+- m01, m06 and m22 are proved equivalent to the RTL, and ``make
+  mutant-proofs`` reruns the proofs.
+
+Each proof is a miter of the unit against its mutated copy, with the two
+driven by the same free inputs and every output compared in every cycle.
+Both copies are reset in the first cycle, and ``slx_chk`` is also cleared,
+as the core does after every reset. Invariants that tie the
+registers of the two copies together are proved along with the outputs, so
+both proofs are unbounded.
+
+====  =========  =====  ==============================  ==========
+Row   Unit       W      Engine                          Time
+====  =========  =====  ==============================  ==========
+m01   slx_ctl    8      smtbmc yices, induction         11 s
+m06   slx_ctl    8      smtbmc yices, induction         12 s
+m22   slx_chk    64     abc ``scorr`` then ``pdr``      91 s
+====  =========  =====  ==============================  ==========
+
+Times are wall-clock for ``make mutant-proofs`` on one core of the shared
+build machine. In the ``slx_ctl`` miter, a set zero-seen flag always comes
+with a hold in flight and the lagged zero flag set, which force the hold
+without it. In the ``slx_chk`` miter, every register without a reset starts
+at zero so that ``scorr`` can merge the registers the two copies share. This
+is safe because the first-cycle clear overwrites them before they reach an
+output. The resolver registers are tied only in the states that read them. W = 64 is
+the smallest build width, and ``slx_chk`` is the same at every W up to 126.
+
+As a check of the harness, three faults that change the results were run
+through the same miters. A zero-seen flag that is also set on READ_AB breaks
+the ``slx_ctl`` invariants in the induction step, a delta register reset to all
+ones fails the ``slx_ctl`` base case, and a ``k_shift`` of two instead of one
+fails the ``slx_chk`` miter after 7 s.

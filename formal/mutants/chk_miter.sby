@@ -9,6 +9,9 @@ abc scorr; pdr
 [script]
 read_slang -D FORMAL -D SLX_NO_ASSERT -I . slx_pkg.sv slx_core_pkg.sv slx_chk.sv slx_chk_mutant.sv slx_fv_chk_miter.sv --top slx_fv_chk_miter -G W=64
 prep -top slx_fv_chk_miter
+# Registers without a reset start at zero. The first cycle clears them, so
+# their power-up values never reach an output, and equal starts let scorr
+# merge the registers that the two copies share.
 setundef -zero -init
 async2sync
 

@@ -1,6 +1,7 @@
 [options]
 mode prove
 depth 2
+timeout 900
 
 [engines]
 smtbmc yices

@@ -115,15 +115,13 @@ module slx_fv_chk_miter
       .inverse_ok_o    (inverse_ok[1])
   );
 
-  // OUTPUTS AGREE
+  // OUTPUTS AGREE, reset included
   always @(*) begin
-    if (started_q && rst_ni) begin
-      assert (port_ok[0] == port_ok[1]);
-      assert (check_done[0] == check_done[1]);
-      assert (check_ok[0] == check_ok[1]);
-      assert (inverse_done[0] == inverse_done[1]);
-      assert (inverse_ok[0] == inverse_ok[1]);
-    end
+    assert (port_ok[0] == port_ok[1]);
+    assert (check_done[0] == check_done[1]);
+    assert (check_ok[0] == check_ok[1]);
+    assert (inverse_done[0] == inverse_done[1]);
+    assert (inverse_ok[0] == inverse_ok[1]);
   end
 
   // INDUCTION INVARIANTS
