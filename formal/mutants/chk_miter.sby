@@ -12,7 +12,7 @@ prep -top slx_fv_chk_miter
 # Registers without a reset start at zero. The first cycle clears them, so
 # their power-up values never reach an output, and equal starts let scorr
 # merge the registers that the two copies share.
-setundef -zero -init
+setundef -zero -init t:*dff*
 async2sync
 
 [files]
