@@ -592,19 +592,21 @@ module tb_slx_key;
     directed_word(id_c, word_value(handle_c, 1), 1'b1);
     repeat (10) @(posedge clk);
 
-    check(directed_drops == 1, $sformatf("%0d words dropped, expected the stale one",
-                                         directed_drops));
+    check(directed_drops == 1, $sformatf("%0d words dropped, expected 1", directed_drops));
     check(seen_core.size() == 4, $sformatf("%0d words forwarded, expected 4", seen_core.size()));
     if (seen_core.size() == 4) begin
-      check(seen_core[0] == 1 && seen_slot[0] == 0 && seen_index[0] == 0 &&
-              seen_data[0] == word_value(handle_b, 0) && seen_core[1] == 1 &&
-              seen_index[1] == 1 && seen_data[1] == word_value(handle_b, 1),
-            "words of B");
-      check(seen_core[2] == 0 && seen_slot[2] == 1 && seen_index[2] == 0 &&
-              seen_data[2] == word_value(handle_c, 0) && seen_core[3] == 0 &&
-              seen_slot[3] == 1 && seen_index[3] == 1000 &&
-              seen_data[3] == word_value(handle_c, 1),
-            "words of C, with nothing of A");
+      bit b_correct;
+      bit c_correct;
+      b_correct = seen_core[0] == 1 && seen_slot[0] == 0 && seen_index[0] == 0;
+      b_correct &= seen_data[0] == word_value(handle_b, 0);
+      b_correct &= seen_core[1] == 1 && seen_index[1] == 1;
+      b_correct &= seen_data[1] == word_value(handle_b, 1);
+      c_correct = seen_core[2] == 0 && seen_slot[2] == 1 && seen_index[2] == 0;
+      c_correct &= seen_data[2] == word_value(handle_c, 0);
+      c_correct &= seen_core[3] == 0 && seen_slot[3] == 1 && seen_index[3] == 1000;
+      c_correct &= seen_data[3] == word_value(handle_c, 1);
+      check(b_correct, "words of B");
+      check(c_correct, "words of C, with nothing of A");
     end
 
     // once the stale word is gone its ID is issued again

@@ -625,7 +625,7 @@ endtask
 // halt answered OKAY must still be set when read back, and the monitor checks that
 // no secret job reaches a halted core.
 task automatic case_halt_secret();
-  axi_resp_e resp;
+  axi_resp_e   resp;
   int unsigned granted;
   int unsigned refused;
   int unsigned offers_before;

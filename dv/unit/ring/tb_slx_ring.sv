@@ -4,6 +4,7 @@
 module tb_slx_ring
   import slx_pkg::*;
   import slx_axi_pkg::*;
+  import slx_core_pkg::*;
 #(
     parameter int unsigned W = 1024,
     parameter int unsigned NUM_CORES = 2,
@@ -104,7 +105,7 @@ module tb_slx_ring
   logic            [NUM_CORES-1:0] halted;
   logic            [NUM_CORES-1:0] secret_offer;
   logic            [NUM_CORES-1:0] core_secret;
-  slx_core_pkg::slx_dbg_req_t [NUM_CORES-1:0] dbg_req;
+  slx_dbg_req_t    [NUM_CORES-1:0] dbg_req;
   logic            [  NUM_CTX-1:0] irq_event = '0;
 
   assign secret_offer = disp_job.secret ? disp_valid : '0;
