@@ -190,6 +190,26 @@ module tb_slx_key;
   bit generating = 1;
   bit directed = 0;  // the random model stands still and the directed case drives
 
+  // Inputs set by the directed case and applied by the clocked model block
+  typedef struct {
+    logic [NC-1:0] req_want;
+    logic [NC-1:0] req_slot;
+    logic [NC-1:0][CtxBits-1:0] req_ctx;
+    logic [NC-1:0][31:0] req_handle;
+    logic [NC-1:0][KeyWordsBits-1:0] req_words;
+    logic [NC-1:0] word_ready;
+    logic key_req_ready;
+    logic key_out_ready;
+    logic key_in_valid;
+    logic [KeyIdBits-1:0] key_in_id;
+    logic [63:0] key_in_data;
+    logic key_in_last;
+    logic res_valid;
+    logic [KeyIdBits-1:0] res_id;
+  } drive_t;
+
+  drive_t drive;
+
   // Requests are driven through nonblocking assignments, like every other
   // input, so the DUT never sees the model change within a cycle.
   task automatic drive_requests();
@@ -480,6 +500,26 @@ module tb_slx_key;
       word_ready <= NC'($urandom);
       key_req_ready <= silent_phase ? chance(2) : chance(60);
       key_out_ready <= chance(70);
+    end else begin
+      req_want <= drive.req_want;
+      req_slot <= drive.req_slot;
+      req_ctx <= drive.req_ctx;
+      req_handle <= drive.req_handle;
+      req_words <= drive.req_words;
+      word_ready <= drive.word_ready;
+      key_req_ready <= drive.key_req_ready;
+      key_out_ready <= drive.key_out_ready;
+      key_in_valid <= drive.key_in_valid;
+      key_in_id <= drive.key_in_id;
+      key_in_data <= drive.key_in_data;
+      key_in_last <= drive.key_in_last;
+      key_in_error <= 1'b0;
+      res_valid <= drive.res_valid;
+      res_key_valid <= 1'b1;
+      res_id <= drive.res_id;
+      res_data <= '0;
+      res_last <= 1'b1;
+      res_status <= ST_ABORTED;
     end
   end
 
@@ -507,27 +547,32 @@ module tb_slx_key;
     end
   end
 
+  // The directed case sets its inputs at the falling edge, so they take effect at
+  // the next rising edge, and it samples outputs there too.
   task automatic directed_request(input int core, input int slot, input int ctx,
                                   input logic [31:0] handle, input int words, output int id);
-    req_want[core] <= 1'b1;
-    req_slot[core] <= 1'(slot);
-    req_ctx[core] <= CtxBits'(ctx);
-    req_handle[core] <= handle;
-    req_words[core] <= KeyWordsBits'(words);
-    do @(posedge clk); while (!grant[core]);
+    drive.req_want[core] = 1'b1;
+    drive.req_slot[core] = 1'(slot);
+    drive.req_ctx[core] = CtxBits'(ctx);
+    drive.req_handle[core] = handle;
+    drive.req_words[core] = KeyWordsBits'(words);
+    do @(negedge clk); while (!grant[core]);
     id = int'(grant_id);
-    req_want[core] <= 1'b0;
-    do @(posedge clk); while (!(key_req_valid && key_req_ready && int'(key_req_id) == id));
+    drive.req_want[core] = 1'b0;
+    do @(negedge clk); while (!(key_req_valid && key_req_ready && int'(key_req_id) == id));
+  endtask
+
+  task automatic present_word(input int id, input logic [63:0] data, input bit last);
+    drive.key_in_valid = 1'b1;
+    drive.key_in_id = KeyIdBits'(id);
+    drive.key_in_data = data;
+    drive.key_in_last = last;
   endtask
 
   task automatic directed_word(input int id, input logic [63:0] data, input bit last);
-    key_in_valid <= 1'b1;
-    key_in_id <= KeyIdBits'(id);
-    key_in_data <= data;
-    key_in_last <= last;
-    key_in_error <= 1'b0;
-    do @(posedge clk); while (!key_in_ready);
-    key_in_valid <= 1'b0;
+    present_word(id, data, last);
+    do @(negedge clk); while (!(key_in_valid && key_in_ready));
+    drive.key_in_valid = 1'b0;
   endtask
 
   task automatic directed_stale_word();
@@ -541,16 +586,24 @@ module tb_slx_key;
     handle_a = 32'hA0A0_0001;
     handle_b = 32'hB0B0_0002;
     handle_c = 32'hC0C0_0003;
+    drive.req_want = '0;
+    drive.req_slot = '0;
+    drive.req_ctx = '0;
+    drive.req_handle = '0;
+    drive.req_words = '0;
+    drive.word_ready = '0;
+    drive.key_req_ready = 1'b1;
+    drive.key_out_ready = 1'b1;
+    drive.key_in_valid = 1'b0;
+    drive.key_in_id = '0;
+    drive.key_in_data = '0;
+    drive.key_in_last = 1'b0;
+    drive.res_valid = 1'b0;
+    drive.res_id = '0;
+    @(negedge clk);
     directed = 1;
-    @(posedge clk);
     abort <= '0;
-    req_want <= '0;
-    word_ready <= '0;
-    key_req_ready <= 1'b1;
-    key_in_valid <= 1'b0;
-    key_out_ready <= 1'b1;
-    res_valid <= 1'b0;
-    repeat (5) @(posedge clk);
+    repeat (5) @(negedge clk);
 
     // request A on core 0, request B on core 1 with its words stuck in the intake
     directed_request(0, 0, 0, handle_a, 2, id_a);
@@ -559,25 +612,17 @@ module tb_slx_key;
     directed_word(id_b, word_value(handle_b, 1), 1'b0);
 
     // the first word of A waits on the port while A is aborted and its packet sent
-    key_in_valid <= 1'b1;
-    key_in_id <= KeyIdBits'(id_a);
-    key_in_data <= word_value(handle_a, 0);
-    key_in_last <= 1'b0;
-    key_in_error <= 1'b0;
-    repeat (3) @(posedge clk);
-    check(!key_in_ready, "intake full while the stale word waits");
+    present_word(id_a, word_value(handle_a, 0), 1'b0);
+    repeat (3) @(negedge clk);
+    check(key_in_valid && !key_in_ready, "intake full while the stale word waits");
     abort[0] <= 1'b1;
-    @(posedge clk);
+    @(negedge clk);
     abort[0] <= 1'b0;
-    res_valid <= 1'b1;
-    res_key_valid <= 1'b1;
-    res_id <= KeyIdBits'(id_a);
-    res_data <= '0;
-    res_last <= 1'b1;
-    res_status <= ST_ABORTED;
-    do @(posedge clk); while (!(res_valid && res_ready));
-    res_valid <= 1'b0;
-    repeat (3) @(posedge clk);
+    drive.res_valid = 1'b1;
+    drive.res_id = KeyIdBits'(id_a);
+    do @(negedge clk); while (!(res_valid && res_ready));
+    drive.res_valid = 1'b0;
+    repeat (3) @(negedge clk);
 
     // a new request must not get the ID of the waiting word
     check(key_in_valid && !key_in_ready, "stale word still waiting");
@@ -585,12 +630,12 @@ module tb_slx_key;
     check(id_c != id_a, $sformatf("ID %0d issued while a word with it waits", id_c));
 
     // release the intake, then the key manager answers C
-    word_ready <= '1;
-    do @(posedge clk); while (!key_in_ready);
-    key_in_valid <= 1'b0;
+    drive.word_ready = '1;
+    do @(negedge clk); while (!(key_in_valid && key_in_ready));
+    drive.key_in_valid = 1'b0;
     directed_word(id_c, word_value(handle_c, 0), 1'b0);
     directed_word(id_c, word_value(handle_c, 1), 1'b1);
-    repeat (10) @(posedge clk);
+    repeat (10) @(negedge clk);
 
     check(directed_drops == 1, $sformatf("%0d words dropped, expected 1", directed_drops));
     check(seen_core.size() == 4, $sformatf("%0d words forwarded, expected 4", seen_core.size()));

@@ -661,8 +661,9 @@ task automatic case_halt_secret();
            granted, refused, secret_on_core0, secret_elsewhere);
   $display("halt written as a secret job was offered %0d times, picked %0d times",
            late_offers - offers_before, late_picks - picks_before);
-  check(granted > 0 && refused > 0 && secret_on_core0 > 0 && secret_elsewhere > 0,
-        "halt case did not see both outcomes");
+  check(
+      granted > 0 && refused > 0 && secret_on_core0 > 0 && (secret_elsewhere > 0 || NUM_CORES == 1),
+      "halt case did not see both outcomes");
   check(late_offers > offers_before && late_picks > picks_before,
         "halt write never met a secret pick");
 endtask
