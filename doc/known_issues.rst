@@ -62,16 +62,6 @@ minutes. That is for the issue author to decide.
 Failing checks
 --------------
 
-- ``check:top_key_halt_race_c1_w64`` and ``check:top_key_halt_race_c2_w64``:
-  a halt of core 0 that is answered OKAY can still be followed by a secret
-  job on core 0. With memory latency 20 the key request comes 37 cycles
-  after the doorbell. Halts written 29 and 30 cycles after the doorbell's
-  response are answered OKAY, and the job's key request rises 3 to 4 cycles
-  after the halt's AW and W are accepted. DBG_CTRL and DBG_STATUS then answer
-  SLVERR while the job runs, and DBG_CTRL reads the halt bit as 0 afterwards.
-  The interface specification requires such a halt to be refused, or to hold
-  and keep the job off the core.
-
 ``check:mutants`` passes since its last three survivors were proved
 equivalent to the RTL (m01 and m06 in ``slx_ctl``, m22 in ``slx_chk``), as
 the test plan describes. After the proofs, only those three rows were rerun
