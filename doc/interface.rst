@@ -124,9 +124,9 @@ accepted. The engine accepts one operand word per cycle and sends one result
 word per cycle.
 
 - An ID is taken from the free IDs when the request is issued, and it
-  returns to them when the request's result packet has been sent. The engine
-  never issues a request in a cycle in which ``key_in_valid_i`` is high with
-  that request's ID on ``key_in_id_i``.
+  returns to them when the request's result packet has been sent. A request
+  never appears on ``key_req`` with an ID that was on ``key_in_id_i``, with
+  ``key_in_valid_i`` high, in the cycle before.
 - Every request that the key manager accepted gets exactly one result packet
   with its ID. A packet is sent when the job's result leaves its result slot.
   Packets of different requests go out in the order their jobs finish, which
@@ -426,10 +426,10 @@ strap, the lock or reset. A secret job never clears it.
 
 We get this from the timing of DBG_CTRL writes. A DBG_CTRL write is
 performed in the second cycle after its AW and W have both been accepted,
-one cycle later than other writes. From the first of these cycles, a write
-that sets a halt bit keeps slx_ring from assigning a secret job to that
-core. In the second it is refused with SLVERR if the core it names has a
-secret job, or has been assigned one that is not yet staged.
+one cycle later than other writes. In that cycle a write that sets a halt
+bit already keeps slx_ring from assigning a secret job to the core it names,
+and the write is refused with SLVERR if that core has a secret job or has
+been assigned one that is not yet staged.
 
 Sequencer state
 ^^^^^^^^^^^^^^^

@@ -64,40 +64,17 @@ minutes. That is for the issue author to decide.
 Failing checks
 --------------
 
-- ``check:top_key_halt_race_c1_w64`` and ``check:top_key_halt_race_c2_w64``:
-  a halt of core 0 that is answered OKAY can still be followed by a secret
-  job on core 0. With memory latency 20 the key request comes 37 cycles
-  after the doorbell. Halts written 29 and 30 cycles after the doorbell's
-  response are answered OKAY, and the job's key request rises 3 to 4 cycles
-  after the halt's AW and W are accepted. DBG_CTRL and DBG_STATUS then answer
-  SLVERR while the job runs, and DBG_CTRL reads the halt bit as 0 afterwards.
-  The interface specification requires such a halt to be refused, or to hold
-  and keep the job off the core.
+``check:mutants`` passes since its last three survivors were proved
+equivalent to the RTL (m01 and m06 in ``slx_ctl``, m22 in ``slx_chk``), as
+the test plan describes. After the proofs, only those three rows were rerun
+(``scripts/mutants.py run m01 m06 m22 --jobs 1``), and all three passed. The
+whole table was not rerun. m04 remains waived on reasoning alone, with no
+proof. The mutant proofs are SymbiYosys miters rather than eqy or mcy runs.
 
-- ``check:mutants``: three of the 39 rows survive their tests, and one
-  waiver is used, on m04 (reason in the table). Rows m08 (``slx_regs``) and
-  m16 (``slx_stage``) left the table because their lines are gone: the halt
-  bit is now kept per core, and the staging read enables are built per slot.
-
-  - m01 and m06 (``slx_ctl``, the zero-seen flag set on a command other than
-    ITER, and never set) pass ``unit_red_loop``. The case that killed m01
-    was written before the zero flag was aligned to updates for the debug
-    halt. Since then the lagged zero flag stays high through the holds that
-    follow the zero, so the zero-seen flag may be redundant and both faults
-    equivalent. This is not proved.
-  - m22 (``slx_chk``, default of the resolver valid) loads zeros into the
-    resolver in the idle and final states, where the next value is written
-    before it is read. ``make mutant-proofs`` runs a miter of ``slx_chk``
-    against the mutated copy, both cleared in the first cycle as the core's
-    sweep does, with invariants that tie the two copies' resolver registers
-    together in the states that read them. The base case passes, but the
-    induction step did not finish (boolector at depth 1 and bitwuzla at
-    depth 3 were each stopped after ten minutes), so the row is not waived.
-
-  These checks kill former survivors: m30 by the check of ``unit_red_loop``
-  on the zero flags in the first cycle after reset, and m20 by the check of
-  the CPA lane flags after every reset in the core testbench
-  (``core_corners_W16_plain``).
+``make mutants`` takes a waiver as given and does not rerun the proofs. A
+change to ``slx_ctl`` or ``slx_chk`` that broke an equivalence would leave its
+row passing until ``make mutant-proofs`` is run, and that target is not part
+of ``make ci``.
 
 Proofs not closed
 -----------------
@@ -273,15 +250,25 @@ Weaknesses and open points
   in simulation and kept its random state until the first clock, which failed
   ``smoke`` with seeds 2, 3, 6 and 7.
 - The interrupt timing of the interface specification (1 to 16 cycles from
-  an event to ``irq_o``) is a proposal that ``irq`` and ``reorder`` check. The
-  outcome of an IRQ_STATUS write that clears a bit in the cycle an event sets
-  it again is not specified, and no test makes the two meet.
+  an event to ``irq_o``) is a proposal that ``irq`` and ``reorder`` check.
+  The rule for an IRQ_STATUS clear that meets an event is checked only in
+  ``unit_ring`` and by an assertion in ``slx_regs``. No top test makes the
+  two meet.
+- No top test yet presents a key word for an ended request that is still
+  waiting when its ID is freed, or a halt write that meets a secret dispatch.
+  ``unit_key`` and ``unit_ring`` cover both.
+- The key ID guard compares ``key_in_id_i`` with the free IDs in the cycle of
+  issue, so an input port now reaches the request issue logic through a
+  4-to-16 decode and the free-ID search. ``make synth`` has not been rerun
+  since.
+- A key manager that breaks the key port rules can still have a word taken
+  as a word of another request with the same ID. This happens to a word
+  presented while its request waits on ``key_req`` unaccepted, or to a new
+  word for a request whose result packet has been sent. The engine cannot
+  tell such a word apart.
 - ``reorder`` shows that records wait for an older job on the other core, but
   which core takes which job is not observed at the ports, and the test only
   counts short results written before the long job's record.
-- ``slx_ring`` checks ``core_halted_i`` when it picks a core. A halt that is
-  set in the one cycle between the pick and the staging handshake still
-  lets that secret job be staged on the halted core.
 - A key word that arrives in the same cycle as its request's handshake is
   dropped, because the request opens at the end of that cycle. The key
   manager must answer from the next cycle on.
