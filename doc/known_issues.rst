@@ -245,10 +245,11 @@ Weaknesses and open points
   run by hand with seeds 1 to 12 and passes. The W = 64 list was run with
   seeds 2 to 5 at one and two cores (``TOP_SEED=N scripts/top_tests.sh
   c1_w64 c2_w64``), and every test that passes with seed 1 passed. The W =
-  256 list and the other builds were not run with other seeds. The testbench forces the reset synchronizer high before the
-  reset falls, because a flop whose reset net starts low sees no falling edge
-  in simulation and kept its random state until the first clock, which failed
-  ``smoke`` with seeds 2, 3, 6 and 7.
+  256 list and the other builds were not run with other seeds. The testbench
+  forces the reset synchronizer high before the reset falls, because a flop
+  whose reset net starts low sees no falling edge in simulation and kept its
+  random state until the first clock, which failed ``smoke`` with seeds 2, 3,
+  6 and 7.
 - The interrupt timing of the interface specification (1 to 16 cycles from
   an event to ``irq_o``) is a proposal that ``irq`` and ``reorder`` check.
   The rule for an IRQ_STATUS clear that meets an event is checked only in
