@@ -43,21 +43,6 @@ The campaign covers the core's flops only. The result RAM of ``slx_cpl`` and
 its read path to the AXI write data and the key port come after the port
 fold and are not covered by the residue check.
 
-CI run time
------------
-
-``make ci`` must finish within 60 minutes on two cores. It does not. Run
-under ``taskset -c 0,1`` with ``JOBS=2`` on an 8-core machine whose other six
-cores ran ``.ci/run`` at the same time, lint, test, elab and the quick proofs
-took 38 minutes, and the 39 mutant rows, which took about 20 minutes on six
-cores, had not finished after 10 more, so the whole run is expected to take
-about 100 minutes. The W = 64 top-level testbench is already built without
-optimization, and the wide builds compile their initialization code without
-it. A mutant of a core row reruns every core run at its width, and each row
-rebuilds its testbench. Moving ``mutants`` out of ``make ci``, or running only
-the rows whose files a change touches, would bring the rest under 60
-minutes. That is for the issue author to decide.
-
 Failing checks
 --------------
 

@@ -419,3 +419,35 @@ Times are wall-clock for ``make formal-ci`` on one core of the build
 machine. ``make ci`` runs ``make formal-ci``, which also holds the shift,
 zero-detect and algebra proofs. As a check of the harness, a copy of ``slx_cpl_reorder`` that never
 clears a present bit after its read fails ``order_cpl`` at step 11.
+
+Mutants
+-------
+
+The mutant table (``dv/mutants/mutants.tsv``) holds one-line faults drawn by
+``scripts/mutants.py draw`` across the units, half of them in control logic.
+``make mutants`` applies each row to its own copy of the tree and runs the one
+check that the row names. A row whose check does not pass on the unmutated
+tree counts as having no test.
+
+The runner keeps each row to the work that its check needs:
+
+- A check that the same make invocation has already run on the unmutated
+  tree stands as the baseline of its rows. ``make results-clear`` writes an
+  invocation ID beside ``build/results.txt``, and the recorded results are
+  used only when that ID matches the one passed to the runner. Otherwise, as
+  with ``make mutants`` alone, the baseline runs in a fresh copy first.
+- A core row runs only its own vector run (``scripts/core_tests.sh
+  core_SET_MODE``), which writes that vector set and builds that width
+  alone.
+- The copy starts with the unmutated build of the testbench, timestamps
+  kept. Verilator rewrites every output file, so the runner hands its build
+  step a make wrapper that first restores the timestamp of each file whose
+  text did not change. Only the C++ that the mutant changed is compiled
+  again. Nothing is restored when the Verilator command line differs from
+  the unmutated build's.
+- The one-core W = 64 top-level testbench, which every top-level row
+  rebuilds, is compiled in eight groups instead of one, so a mutant
+  recompiles about an eighth of its code.
+
+Rows run longest first, ``JOBS`` at a time. The rows
+that survive, and the waiver, are listed with the known issues.

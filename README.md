@@ -75,13 +75,13 @@ that `doc/known_issues.rst` names is reported there and does not fail the
 run. It needs Verilator 5, slang, Yosys with read_slang, Python 3.11 and GNU
 make.
 
-`.ci/run` on a clean clone, pinned to six cores of an 8-core machine
-(`taskset -c 2-7`), took 31 minutes (1,853 s), of which `mutants` took about
-20. At the same time `make ci` ran on the other two cores
-(`taskset -c 0,1`, `JOBS=2`): lint, test, elab and the quick proofs took 38
-minutes and the mutant rows had not finished after another 10, so on two
-cores the whole run takes well over the 60 minutes it should. The known
-issues give the figures.
+`make ci` must finish within 60 minutes on two cores. On a clean clone,
+pinned to two cores of an 8-core machine whose other six cores were running
+other builds (`taskset -c 0,1 make ci JOBS=2`, empty HOME), it took 53
+minutes (3,182 s). Lint took under a minute, the model and unit tests 4
+minutes, the core vector runs 11, the top-level tests 22 (19 of them for the
+nine testbench builds), elaboration 1, the quick proofs 1.5 and the 38
+mutant rows 13. `JOBS` defaults to the number of cores that `nproc` reports.
 
 | Target | What it runs |
 |---|---|
