@@ -449,5 +449,5 @@ The runner keeps each row to the work that its check needs:
   rebuilds, is compiled in eight groups instead of one, so a mutant
   recompiles about an eighth of its code.
 
-Rows run longest first, ``JOBS`` at a time. The rows
-that survive, and the waiver, are listed with the known issues.
+Rows run longest first, ``JOBS`` at a time. The rows that survive, and the
+waiver, are listed with the known issues.
