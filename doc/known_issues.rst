@@ -8,8 +8,9 @@ as ``check:NAME``, and the test summary reports it without failing the run.
 Features not built
 ------------------
 
-- The cover points of the test plan are not written as covergroups, and
-  ``make coverage`` is not part of ``make ci``.
+- The cover points of the test plan are written as covergroups in the
+  top-level testbench, but ``make coverage`` does not count their bins yet
+  and is not part of ``make ci``.
 
 Upset campaign misses
 ---------------------
@@ -46,30 +47,17 @@ fold and are not covered by the residue check.
 Failing checks
 --------------
 
-- ``check:mutants``: three of the 39 rows survive their tests, and one
-  waiver is used, on m04 (reason in the table). Rows m08 (``slx_regs``) and
-  m16 (``slx_stage``) left the table because their lines are gone: the halt
-  bit is now kept per core, and the staging read enables are built per slot.
+``check:mutants`` passes since its last three survivors were proved
+equivalent to the RTL (m01 and m06 in ``slx_ctl``, m22 in ``slx_chk``), as
+the test plan describes. After the proofs, only those three rows were rerun
+(``scripts/mutants.py run m01 m06 m22 --jobs 1``), and all three passed. The
+whole table was not rerun. m04 remains waived on reasoning alone, with no
+proof. The mutant proofs are SymbiYosys miters rather than eqy or mcy runs.
 
-  - m01 and m06 (``slx_ctl``, the zero-seen flag set on a command other than
-    ITER, and never set) pass ``unit_red_loop``. The case that killed m01
-    was written before the zero flag was aligned to updates for the debug
-    halt. Since then the lagged zero flag stays high through the holds that
-    follow the zero, so the zero-seen flag may be redundant and both faults
-    equivalent. This is not proved.
-  - m22 (``slx_chk``, default of the resolver valid) loads zeros into the
-    resolver in the idle and final states, where the next value is written
-    before it is read. ``make mutant-proofs`` runs a miter of ``slx_chk``
-    against the mutated copy, both cleared in the first cycle as the core's
-    sweep does, with invariants that tie the two copies' resolver registers
-    together in the states that read them. The base case passes, but the
-    induction step did not finish (boolector at depth 1 and bitwuzla at
-    depth 3 were each stopped after ten minutes), so the row is not waived.
-
-  These checks kill former survivors: m30 by the check of ``unit_red_loop``
-  on the zero flags in the first cycle after reset, and m20 by the check of
-  the CPA lane flags after every reset in the core testbench
-  (``core_corners_W16_plain``).
+``make mutants`` takes a waiver as given and does not rerun the proofs. A
+change to ``slx_ctl`` or ``slx_chk`` that broke an equivalence would leave its
+row passing until ``make mutant-proofs`` is run, and that target is not part
+of ``make ci``.
 
 Proofs not closed
 -----------------
@@ -214,14 +202,13 @@ Weaknesses and open points
   slack of +622 ps before placement (``syn/synth.sh slx_dbg rtl/common.f
   rtl/core.f W=1024``). The load it adds to the state flops inside
   ``slx_core`` has not been timed.
-- An operand word that the key manager presents for a request the engine has
-  already ended (by timeout, abort or a framing error) can still be waiting
-  on ``key_in_valid_i`` when the result packet goes out and the ID returns to
-  the free IDs. If the engine then issues a new request with that ID before it
-  takes the word, the word is taken as the first word of the new request.
-  The interface specification does not say how the engine tells such a
-  word apart, and no top test presents one, because the key manager model
-  takes no request while such a word is on the stream.
+- ``key_stale`` presents a word for an ended request in the cycle that the
+  request's result packet ends, and the key manager model keeps taking
+  requests while that word waits. With seeds 1 to 5, at one and two cores,
+  the engine took every such word (16 and 32 per run) in the cycle it was
+  presented, so no word waited while an ID was issued again. The case of a
+  word held back by a low ``key_in_ready_o`` at that moment has not been
+  reached at the ports.
 - The zeroization of the staging and result slots after a secret job is not
   observed directly by any top test. The core's own zeroization runs in the
   core tests with secret job tokens.
@@ -238,21 +225,33 @@ Weaknesses and open points
   request is found, so the fault is believed equivalent, but no proof was run.
 - ``make test`` runs the top-level tests with one seed of the random initial
   state (``+verilator+seed+1``). ``smoke`` at W = 64 with one core was also
-  run by hand with seeds 1 to 12 and passes. The other tests were not run with
-  other seeds. The testbench forces the reset synchronizer high before the
+  run by hand with seeds 1 to 12 and passes. The W = 64 list was run with
+  seeds 2 to 5 at one and two cores (``TOP_SEED=N scripts/top_tests.sh
+  c1_w64 c2_w64``), and every test that passes with seed 1 passed. The W =
+  256 list and the other builds were not run with other seeds. The testbench forces the reset synchronizer high before the
   reset falls, because a flop whose reset net starts low sees no falling edge
   in simulation and kept its random state until the first clock, which failed
   ``smoke`` with seeds 2, 3, 6 and 7.
 - The interrupt timing of the interface specification (1 to 16 cycles from
-  an event to ``irq_o``) is a proposal that ``irq`` and ``reorder`` check. The
-  outcome of an IRQ_STATUS write that clears a bit in the cycle an event sets
-  it again is not specified, and no test makes the two meet.
+  an event to ``irq_o``) is a proposal that ``irq`` and ``reorder`` check.
+  The rule for an IRQ_STATUS clear that meets an event is checked only in
+  ``unit_ring`` and by an assertion in ``slx_regs``. No top test makes the
+  two meet.
+- No top test yet presents a key word for an ended request that is still
+  waiting when its ID is freed, or a halt write that meets a secret dispatch.
+  ``unit_key`` and ``unit_ring`` cover both.
+- The key ID guard compares ``key_in_id_i`` with the free IDs in the cycle of
+  issue, so an input port now reaches the request issue logic through a
+  4-to-16 decode and the free-ID search. ``make synth`` has not been rerun
+  since.
+- A key manager that breaks the key port rules can still have a word taken
+  as a word of another request with the same ID. This happens to a word
+  presented while its request waits on ``key_req`` unaccepted, or to a new
+  word for a request whose result packet has been sent. The engine cannot
+  tell such a word apart.
 - ``reorder`` shows that records wait for an older job on the other core, but
   which core takes which job is not observed at the ports, and the test only
   counts short results written before the long job's record.
-- ``slx_ring`` checks ``core_halted_i`` when it picks a core. A halt that is
-  set in the one cycle between the pick and the staging handshake still
-  lets that secret job be staged on the halted core.
 - A key word that arrives in the same cycle as its request's handshake is
   dropped, because the request opens at the end of that cycle. The key
   manager must answer from the next cycle on.
