@@ -289,6 +289,12 @@ def seed(tree, test):
         shutil.copytree(ROOT / folder, tree / folder, symlinks=True, dirs_exist_ok=True)
 
 
+def command_line(path):
+    """Verilator command line recorded in an output folder's file list."""
+    lines = path.read_text(errors="replace").splitlines() if path.exists() else []
+    return next((line for line in lines if line.startswith("C ")), None)
+
+
 def seeded_make(arguments):
     """Make for Verilator's build step in a seeded copy.
 
@@ -302,11 +308,6 @@ def seeded_make(arguments):
         folder = Path(arguments[arguments.index("-C") + 1])
         reference = Path(base) / folder
         stamps = list(folder.glob("*__verFiles.dat"))
-
-        def command_line(path):
-            lines = path.read_text(errors="replace").splitlines() if path.exists() else []
-            return next((line for line in lines if line.startswith("C ")), None)
-
         if len(stamps) == 1 and command_line(stamps[0]) == command_line(reference / stamps[0].name):
             for new in folder.iterdir():
                 old = reference / new.name
@@ -323,6 +324,11 @@ def run_test(tree, test, timeout, jobs):
     seed(tree, test)
     # The same JOBS as make test gives the same Verilator command line.
     environment = dict(os.environ, SLX_SEED_ROOT=str(ROOT), JOBS=str(jobs))
+    # A seed built with coverage is only reused by a build with coverage.
+    folder = object_folder(test)
+    stamps = list((tree / folder).glob("*__verFiles.dat")) if folder else []
+    if stamps and "--coverage-line" in (command_line(stamps[0]) or ""):
+        environment["COVERAGE"] = "1"
     environment["MAKE"] = " ".join(shlex.quote(part) for part in (sys.executable, str(Path(__file__).resolve()), "make"))
     log = tree / "build" / "mutant.log"
     log.parent.mkdir(parents=True, exist_ok=True)
