@@ -44,6 +44,14 @@ The campaign covers the core's flops only. The result RAM of ``slx_cpl`` and
 its read path to the AXI write data and the key port come after the port
 fold and are not covered by the residue check.
 
+CI run time
+-----------
+
+``make ci`` must finish within 60 minutes on two cores. Without coverage it
+took 53 minutes on two cores (the README gives the split). Since then the
+tests in ``make ci`` are built and run with coverage on, and that run has not
+been timed on two cores.
+
 Failing checks
 --------------
 

@@ -68,9 +68,9 @@ everything that is missing or failing.
 
 ## Running
 
-The test command is `make ci`, which runs `lint`, `test`, `elab`, the quick
-proofs of `make formal-ci` and `mutants`, and ends with a line of passed and
-failed checks. A failing check
+The test command is `make ci`, which runs `lint`, `test` with coverage on,
+the coverage check, `elab`, the quick proofs of `make formal-ci` and
+`mutants`, and ends with a line of passed and failed checks. A failing check
 that `doc/known_issues.rst` names is reported there and does not fail the
 run. It needs Verilator 5, slang, Yosys with read_slang, Python 3.11 and GNU
 make.
@@ -81,7 +81,9 @@ other builds (`taskset -c 0,1 make ci JOBS=2`, empty HOME), it took 53
 minutes (3,182 s). Lint took under a minute, the model and unit tests 4
 minutes, the core vector runs 11, the top-level tests 22 (19 of them for the
 nine testbench builds), elaboration 1, the quick proofs 1.5 and the 38
-mutant rows 13. `JOBS` defaults to the number of cores that `nproc` reports.
+mutant rows 13. That run was taken before `make ci` ran the tests with
+coverage on, and `make ci` with coverage has not yet been timed on two
+cores. `JOBS` defaults to the number of cores that `nproc` reports.
 
 | Target | What it runs |
 |---|---|
