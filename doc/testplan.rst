@@ -573,3 +573,25 @@ through the same miters. A zero-seen flag that is also set on READ_AB breaks
 the ``slx_ctl`` invariants in the induction step, a delta register reset to all
 ones fails the ``slx_ctl`` base case, and a ``k_shift`` of two instead of one
 fails the ``slx_chk`` miter after 7 s.
+
+The runner keeps each row to the work that its check needs:
+
+- A check that the same make invocation has already run on the unmutated
+  tree stands as the baseline of its rows. ``make results-clear`` writes an
+  invocation ID beside ``build/results.txt``, and the recorded results are
+  used only when that ID matches the one passed to the runner. Otherwise, as
+  with ``make mutants`` alone, the baseline runs in a fresh copy first.
+- A core row runs only its own vector run (``scripts/core_tests.sh
+  core_SET_MODE``), which writes that vector set and builds that width
+  alone.
+- The copy starts with the unmutated build of the testbench, timestamps
+  kept. Verilator rewrites every output file, so the runner hands its build
+  step a make wrapper that first restores the timestamp of each file whose
+  text did not change. Only the C++ that the mutant changed is compiled
+  again. Nothing is restored when the Verilator command line differs from
+  the unmutated build's.
+- The one-core W = 64 top-level testbench, which every top-level row
+  rebuilds, is compiled in eight groups instead of one, so a mutant
+  recompiles about an eighth of its code.
+
+Rows run longest first, ``JOBS`` at a time.
