@@ -8,8 +8,9 @@ as ``check:NAME``, and the test summary reports it without failing the run.
 Features not built
 ------------------
 
-- The cover points of the test plan are not written as covergroups, and
-  ``make coverage`` is not part of ``make ci``.
+- The cover points of the top-level table of the test plan are not written
+  as covergroups yet, so the coverage check counts only the unit and core
+  covergroups and the cover properties of the RTL.
 
 Upset campaign misses
 ---------------------
@@ -57,6 +58,13 @@ it. A mutant of a core row reruns every core run at its width, and each row
 rebuilds its testbench. Moving ``mutants`` out of ``make ci``, or running only
 the rows whose files a change touches, would bring the rest under 60
 minutes. That is for the issue author to decide.
+
+``make ci`` now builds every test with coverage, which adds to this time.
+On two shared cores the W = 16 core testbench took 256 s with coverage
+against 206 s without, build and runs together, and the W = 64 one-core
+top-level testbench took 327 s with coverage against 235 s and 327 s in two
+runs without. The spread between the two plain runs shows how much the
+other work on those cores moves these times.
 
 Failing checks
 --------------

@@ -68,8 +68,9 @@ everything that is missing or failing.
 
 ## Running
 
-The test command is `make ci`, which runs `lint`, `test`, `elab`, the quick
-proofs of `make formal-ci` and `mutants`, and ends with a line of passed and
+The test command is `make ci`, which runs `lint`, `test` built with coverage,
+the coverage check, `elab`, the quick proofs of `make formal-ci` and
+`mutants`, and ends with a line of passed and
 failed checks. A failing check
 that `doc/known_issues.rst` names is reported there and does not fail the
 run. It needs Verilator 5, slang, Yosys with read_slang, Python 3.11 and GNU
@@ -90,7 +91,7 @@ issues give the figures.
 | `make elab` | Yosys elaboration, fails on a latch, loop, undriven or multiply driven net |
 | `make mutants` | The mutant table run against its tests, part of `make ci` |
 | `make mutant-proofs` | SymbiYosys miters of surviving mutants against the RTL |
-| `make coverage` | Line and branch coverage of `rtl/` over unit, core and top-level tests (not part of `make ci`) |
+| `make coverage` | `make test` built with coverage, then the line, branch and cover point check that `make ci` also runs |
 | `make formal` | Every SymbiYosys proof at W = 8 to 16, up to an hour per proof (not part of `make ci`) |
 | `make formal-ci` | The proofs that finish in minutes (shift, zero, algebra, order_cpl, order_ring), part of `make ci` |
 | `make perf` | Target figures on the core harness and the sustained top-level load |
@@ -141,7 +142,8 @@ and no result backpressure.
 | Gate-level `slx_top` W = 128 from X (RTL before the key unit): control outputs known, one XGCD job | known, job passes | not met: known through reset, then `m_axi_awvalid_o` X about 50 cycles after the doorbell | `make pnr` |
 | Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 100.00% (663 of 663) | `make faults` |
 | Same at W = 64 | at least 99% | 99.38% (319 of 321) | `make faults` |
-| Line and branch coverage of `rtl/`, unit, core and top-level subset | at least 90% | 97.3% of lines, 91.6% of branches | `make coverage` |
+| Line and branch coverage of `rtl/`, every unit and core test, top-level tests of the W = 64 and 256 two-core builds | at least 90% | 98.4% of lines, 96.8% of branches | `make coverage` |
+| Covergroup bins of the unit and core testbenches and RTL cover properties | every bin hit or excluded | 285 of 285, 2 excluded | `make coverage` |
 
 The constant-time bound study (`make nct`) runs every pair exhaustively up to
 w = 8 in its quick form and to w = 12 in full, and an annealing search at 16
