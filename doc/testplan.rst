@@ -353,13 +353,13 @@ Results
 ~~~~~~~
 
 We ran ``make coverage`` pinned to two cores that another job shared
-(``JOBS=2``). Its unit and core tests ran in full, 120 runs in 40 minutes with their builds. We
-then stopped it and ran the top-level tests of two builds alone, W = 64 and
-W = 256 with two cores and eight contexts (``COVERAGE=1
-scripts/top_tests.sh c2_w64 c2_w256``, 47 runs in 10 minutes), followed by
-the check. The top-level builds with one core, one or sixteen contexts and
-W = 512 to 2,048 were not run with coverage. Every run passed, and the check
-passed with these figures:
+(``JOBS=2``). Its unit and core tests ran in full, 120 runs in 40 minutes
+with their builds. We then stopped it and ran the top-level tests of two
+builds alone, W = 64 and W = 256 with two cores and eight contexts
+(``COVERAGE=1 scripts/top_tests.sh c2_w64 c2_w256``, 47 runs in 10 minutes),
+followed by the check. The top-level builds with one core, one or sixteen
+contexts and W = 512 to 2,048 were not run with coverage. Every run passed,
+and the check passed with these figures:
 
 =================================  ===================  ======
 Points                             Covered              Target
