@@ -358,11 +358,29 @@ module slx_chk
   ) : ~rotate(
       modulus_a_i ? res_carry_q[RES_A0] : res_carry_q[RES_B0], k_shift
   ));
-  assign inverse_level1 = csa(inverse_sum, inverse_carry, ~coef_sum);
-  assign inverse_level2 = csa(inverse_level1[1], inverse_level1[0], ~coef_carry);
-  assign inverse_level3 = csa(inverse_level2[1], inverse_level2[0], mod_sum);
-  assign inverse_level4 = csa(inverse_level3[1], inverse_level3[0], mod_carry);
-  assign inverse_pair = inverse_level4;
+  // The coefficient and modulus terms are registered to keep their selects off
+  // the resolver path. Their inputs settle before the inverse check starts.
+  logic [R-1:0] coef_sum_q, coef_carry_q, mod_sum_q, mod_carry_q;
+
+  always_ff @(posedge clk_i) begin
+    if (clear_i) begin
+      coef_sum_q   <= '0;
+      coef_carry_q <= '0;
+      mod_sum_q    <= '0;
+      mod_carry_q  <= '0;
+    end else begin
+      coef_sum_q   <= coef_sum;
+      coef_carry_q <= coef_carry;
+      mod_sum_q    <= mod_sum;
+      mod_carry_q  <= mod_carry;
+    end
+  end
+
+  assign inverse_level1 = csa(inverse_sum, inverse_carry, ~coef_sum_q);
+  assign inverse_level2 = csa(inverse_level1[1], inverse_level1[0], ~coef_carry_q);
+  assign inverse_level3 = csa(inverse_level2[1], inverse_level2[0], mod_sum_q);
+  assign inverse_level4 = csa(inverse_level3[1], inverse_level3[0], mod_carry_q);
+  assign inverse_pair   = inverse_level4;
 
   // resolver input
   always_comb begin
@@ -502,7 +520,8 @@ module slx_chk
       port_carry_q == '0 && written_q == '0 && binary_q == '0 && digits_u_q == '0 &&
       digits_m_q == '0 && times_a0_q == '0 && times_b0_q == '0 && product_sum_q == '0 &&
       product_carry_q == '0 && resolved_q == '0 && low0_q == '0 && low1_q == '0 && high0_q == '0 &&
-      high1_q == '0 && exponent_q == '0 && !sign_q && state_q == CHK_IDLE;
+      high1_q == '0 && exponent_q == '0 && !sign_q && state_q == CHK_IDLE && coef_sum_q == '0 &&
+      coef_carry_q == '0 && mod_sum_q == '0 && mod_carry_q == '0;
 
   `SLX_ASSERT(Zeroized, zeroize_end_i |=> state_cleared, clk_i, rst_ni)
   `SLX_ASSERT(PortsInStep, fold_valid_i[0] == fold_valid_i[1], clk_i, rst_ni)

@@ -759,11 +759,26 @@ module slx_seq
   // RESULT PORT CHECK
   // An inverse is checked against c + k*M instead, except the zero written
   // for a modulus of 1.
+  // The power residue is registered to keep the mod-61 reduction off the path
+  // into the port comparison. Its inputs are fixed from dispatch, long before
+  // the first result word.
   logic [7:0] power_sum;
+  logic [5:0] power_residue_q;
 
   assign power_sum = shift_residue + 8'(power[5:0]);
-  assign chk_power_residue_o = (power_sum >= 8'd122) ? 6'(power_sum - 8'd122) :
-                               (power_sum >= 8'd61) ? 6'(power_sum - 8'd61) : 6'(power_sum);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      power_residue_q <= '0;
+    end else if (zeroize_end_o) begin
+      power_residue_q <= '0;
+    end else begin
+      power_residue_q <= (power_sum >= 8'd122) ? 6'(power_sum - 8'd122) :
+                         (power_sum >= 8'd61) ? 6'(power_sum - 8'd61) : 6'(power_sum);
+    end
+  end
+
+  assign chk_power_residue_o = power_residue_q;
   assign chk_port_clear_o = state_q == SQ_SLOT;
   assign chk_port_required_o = is_inv ? 3'b001 : 3'b111;
 
@@ -816,7 +831,8 @@ module slx_seq
 
   assign state_cleared = job_q.power == '0 && !job_q.swap && job_q.bitlen_a == '0 &&
       job_q.bitlen_b == '0 && !sign_r_q && !invertible_q && !sign_c_q && source_q == '0 &&
-      k_q == '0 && count1_q == '0 && iter1_q == '0 && !zero1_q && result_q.iterations == '0;
+      k_q == '0 && count1_q == '0 && iter1_q == '0 && !zero1_q && result_q.iterations == '0 &&
+      power_residue_q == '0;
 
   `SLX_ASSERT(Zeroized, zeroize_end_o |=> state_cleared, clk_i, rst_ni)
 
