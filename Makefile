@@ -127,6 +127,7 @@ synth: results-clear
 	@$(RUN) synth_ctl_w1024 syn/synth.sh slx_ctl rtl/common.f rtl/core.f W=1024
 	@$(RUN) synth_bezout_w1024 env SYNTH_ABC=fast syn/synth.sh slx_red_bezout rtl/common.f rtl/core.f W=1024
 	@$(RUN) synth_red_w1024 env SYNTH_ABC=fast SYNTH_BLACKBOX=slx_red_bezout syn/synth.sh slx_red rtl/common.f rtl/core.f W=1024
+	@$(RUN) synth_core_w128 env SYNTH_BLACKBOX=slx_red_bezout syn/synth.sh slx_core rtl/common.f rtl/core.f W=128
 	@$(RUN) synth_top_w128_c1 syn/synth.sh slx_top rtl/top.f W=128 NUM_CORES=1
 	@scripts/summary.sh
 

@@ -136,27 +136,99 @@ Timing and layout
 
 ``make synth`` synthesizes with Yosys and times with OpenSTA at the ASAP7
 slow corner against 1,739 ps, before placement (ideal clock, no wire load).
-``slx_top`` at W = 128 with one core, on the RTL before the key unit and the
-debug window were merged, is 209,972 cells (26,459 flops). It
-meets the clock with 67.1 ps of slack and no failing endpoint. Its worst
-path runs from the register-port write address to the context
-configuration (1,392 endpoints within 100 ps of it). The DMA burst splitter
-page path, which failed by 63.7 ps before the page was stepped ahead of the
-ready input, now has 257.4 ps of slack.
+Each unit stays a module of its own, with the logic below it flattened into
+it, so the report lists cells per unit. When a unit is run alone, a port
+that a flop drives in the full design gets an input delay of 100 ps (the
+clock-to-output delay of a reset flop). Every other port keeps 30% of the
+period.
 
-The hierarchical ``slx_core`` at W = 1,024 was started again on the current
-RTL and stopped, unfinished, after an hour in technology mapping. Its last
-figures are still those from before the late-select rewrite: 604,000 cells,
-the iteration path at 1,195 ps (slack +485 ps) and the ``slx_ctl`` control
-path at 1,186 ps (slack +467 ps). From that run these points remain open:
+``slx_top`` at W = 128 with one core, on the RTL with the key unit and the
+debug window, is 246,160 cells (28,652 flops). It failed the clock at six
+endpoints, with a worst slack of -262.7 ps (total -302.1 ps), on two paths
+from ``slx_seq`` into ``slx_chk``:
 
-- ``slx_core`` alone failed by 126 ps from its input ``word_valid_i`` to the
-  checker residue registers (427 endpoints), with the input given 30% of the
-  period. Inside ``slx_top`` the word comes from a staging flop, and the
-  ``slx_top`` run at W = 128 meets the same 427 endpoints with 267.9 ps of
-  slack.
-- The per-slice copies of the select registers, now kept through synthesis,
-  have not been timed at W = 1,024.
+- The common power of two went through its mod-61 reduction and then the
+  rotation of the residue of g into the port comparison that sets
+  ``port_ok_o`` (arrival 1,917.9 ps). The power residue is now registered in
+  ``slx_seq``. Its inputs are fixed from dispatch on.
+- The substitute flag steered the coefficient and modulus selects of the
+  inverse check, whose sum then went through the 31-bit resolver adders into
+  ``low1_q`` (-20.0 ps) and ``high1_q`` (-1.4 ps). The coefficient and modulus
+  terms are now registered in ``slx_chk``. They are cleared with the residues.
+
+The full ``slx_top`` run takes an hour on our machines and has not been
+repeated on the fixed RTL, so ``check:synth_top_w128_c1`` is listed until it
+has. The fixed core was timed instead as ``slx_core`` at W = 128 with the
+Bezout variables as black boxes (``synth_core_w128`` in ``make synth``,
+64,602 cells). It meets the clock with +179.6 ps, from the sequencer state to
+the checker residues. The port comparison now has +353.1 ps, and the
+resolver registers are reached from the product digits with +279.2 ps. In
+that run ``word_valid_i`` is taken as a flop output, as it is in
+``slx_stage``. With 30% of the period on it instead, the run fails by
+84.3 ps into the checker residues.
+
+Every other path of ``slx_top`` met the clock. The worst of them runs from
+the register-port write address to the context configuration (+270.1 ps,
+1,392 endpoints). The DMA, staging, completion and key units have at least
++487.2 ps, and ``slx_ring`` has +766.0 ps. The cells per unit were:
+
+=============  ========  ========
+Unit           Cells     Flops
+=============  ========  ========
+``slx_regs``   12,838    1,876
+``slx_ring``   22,342    4,011
+``slx_dma``    8,492     1,756
+``slx_stage``  13,712    2,302
+``slx_cpl``    59,756    11,208
+``slx_key``    2,413     383
+``slx_red``    71,388    2,334
+``slx_ctl``    1,869     252
+``slx_cpa``    15,606    1,481
+``slx_chk``    28,959    1,811
+``slx_seq``    6,754     980
+``slx_dbg``    2,020     254
+=============  ========  ========
+
+``slx_core`` at W = 1,024 did not finish technology mapping in an hour as one
+run, so ``make synth`` times its units at that width alone. The Bezout
+variables are left as black boxes in the ``slx_red`` run. ``slx_red`` and
+``slx_red_bezout`` are mapped with ``syn/abc_fast.script``, a single mapping
+pass in place of the five of the flow's speed script, which did not finish
+the whole core in an hour. All three runs meet the clock:
+
+==========================================  ========  ======  ==================================
+Run                                         Cells     Flops   Worst slack
+==========================================  ========  ======  ==================================
+``slx_ctl``                                 3,850     1,235   +436.6 ps (bit lengths at 30%)
+``slx_red_bezout`` (the u variable)         89,155    2,054   +612.4 ps (sum trees to the port)
+``slx_red`` without its Bezout variables    67,381    8,454   +920.1 ps (constant load)
+==========================================  ========  ======  ==================================
+
+The iteration path is covered as follows:
+
+- Within a Bezout variable, from its own state flops through the candidate
+  trees, the late-select mux and the shift correction back to the state, the
+  slack is +1,007.1 ps. From the select copies it is +992.2 ps.
+- The sum trees of the primary variable feed the partner's mux through ports
+  of ``slx_red_bezout``. Against an output delay of 30% of the period these
+  ports have +653.1 ps, and the partner's mux behind them is not in this run.
+- For a and b, state to state, the slack is +1,057.7 ps, and from the select
+  copies +1,208.2 ps. The carry-free zero detect of the 1,026-bit state
+  reaches the zero flags with +1,179.1 ps.
+- In ``slx_ctl``, from the low-bit and zero flops of ``slx_red`` through the
+  low-bit adders, the late select of the op in flight and the decode of the
+  next op to the select copies, the slack is +459.9 ps.
+
+What the unit runs leave out:
+
+- Paths between the units of ``slx_core`` other than the flop-driven ports.
+  ``cmd_i`` and the bit lengths from ``slx_seq`` keep 30% of the period.
+- ``slx_cpa``, ``slx_chk``, ``slx_seq`` and ``slx_dbg`` at W = 1,024. Their
+  datapaths are word-serial, and at W = 128 they meet the clock with the two
+  fixes above. ``slx_dbg`` alone at W = 1,024 has +622 ps.
+- The load that the debug readout and the word readout put on the state
+  flops at W = 1,024. At W = 128 inside ``slx_top`` every path into the
+  state flops of ``slx_red`` has at least +959.9 ps.
 
 The layout flow synthesizes each unit itself. Its cell counts, at the sizes
 of ``make pnr``, are below. All but ``slx_key`` were taken on the RTL before
@@ -216,19 +288,20 @@ Weaknesses and open points
   stops it (up to 8 + 66 cycles at W = 2,048), because the zeroization comes
   first.
 - The port fold adds a path from the address register of the CPA through the
-  weight rotation to the port residue registers. ``make synth`` has not been
-  rerun since, so its timing at 575 MHz is not measured.
+  weight rotation to the port residue registers. In ``slx_top`` at W = 128 it
+  meets the clock with +747.8 ps (``make synth``). Its comparison into
+  ``port_ok_o`` failed and has been pipelined, as described under timing.
 - The debug halt adds three flops to ``slx_ctl`` (the update-aligned zero
   flag) and a mux level on the path from the zero flag to the next select.
   An upset of these flops in the cycle that the zero is reached changes
   the number of lag updates, which gives a different but valid Bezout pair
   that the checker does not report. The termination and zero-detect proofs
   pass with them (``scripts/formal.sh termination zero``), but ``make
-  faults`` and ``make synth`` have not been rerun. The debug readout
+  faults`` has not been rerun. The debug readout
   (``slx_dbg``) alone at W = 1,024 synthesizes to 10,346 cells with a worst
   slack of +622 ps before placement (``syn/synth.sh slx_dbg rtl/common.f
-  rtl/core.f W=1024``). The load it adds to the state flops inside
-  ``slx_core`` has not been timed.
+  rtl/core.f W=1024``). The load it adds to the state flops has been timed
+  only at W = 128, inside ``slx_top``.
 - An operand word that the key manager presents for a request the engine has
   already ended (by timeout, abort or a framing error) can still be waiting
   on ``key_in_valid_i`` when the result packet goes out and the ID returns to

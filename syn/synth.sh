@@ -54,6 +54,9 @@ case $top in
     flop_inputs=${SYNTH_FLOP_INPUTS-"a_sum_low_i* a_carry_low_i* b_sum_low_i* b_carry_low_i*
       u_sum_low_i* u_carry_low_i* y_sum_low_i* y_carry_low_i* a0_low_i* b0_low_i* zero_a_i zero_b_i"}
     ;;
+  slx_core)
+    flop_inputs=${SYNTH_FLOP_INPUTS-"word_valid_i"}
+    ;;
   slx_red)
     flop_inputs=${SYNTH_FLOP_INPUTS-"sel_a_i* sel_b_i* sel_u_i* sel_y_i*"}
     ;;
@@ -62,7 +65,7 @@ case $top in
       shared_sum_i* shared_carry_i* shared_drop_i*"}
     ;;
 esac
-flop_inputs=$(tr -s " \n" " " <<<"$flop_inputs")
+flop_inputs=$(tr -s " \n" " " <<<"$flop_inputs" | sed "s/^ //; s/ $//")
 box_cmd=""
 for module in $boxes; do
   box_cmd+=" $module\$*"

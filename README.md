@@ -134,9 +134,10 @@ and no result backpressure.
 | Constant-time update cycles N_ct(w) | at most 1.75*w | floor(1.75*w): 14, 448, 1,792 at w = 8, 256, 1,024 | `make perf`, `make nct` |
 | Core busy, 8 contexts x 16 jobs, 150 to 300 cycles latency, stalls on every AXI channel, W = 1,024, two cores | at least 90% | 99.6% and 99.6% in steady state | `make perf` |
 | Model fast-mode mean at w = 1,024 (model figure) | at most 1.3*w | 1.102*w | `make nct` |
-| Iteration path, `slx_core` W = 1,024, slow corner, before placement (RTL before the late-select rewrite, zeroization and debug readout) | 1,739 ps | 1,195 ps, not rerun since | `make synth` |
-| `slx_ctl` control path, same run | 1,739 ps | 1,186 ps | `make synth` |
-| Worst setup slack, `slx_top` W = 128 one core (209,972 cells, RTL before the key unit), slow corner, before placement | at least 0 | +67.1 ps, no failing endpoint | `make synth` |
+| Iteration path at W = 1,024, `slx_red_bezout` and `slx_red` timed alone, slow corner, before placement | slack at least 0 at 1,739 ps | +992.2 ps from the select copies, +1,007.1 ps state to state (Bezout), +1,057.7 ps (a and b) | `make synth` |
+| `slx_ctl` control path at W = 1,024 timed alone, low-bit flops of `slx_red` to the select copies | slack at least 0 at 1,739 ps | +459.9 ps | `make synth` |
+| Worst setup slack, `slx_top` W = 128 one core (246,160 cells), slow corner, before placement | at least 0 | not met before the two `slx_chk` path fixes: -262.7 ps at 6 endpoints, see the known issues | `make synth` |
+| Worst setup slack after the fixes, `slx_core` W = 128 with the Bezout variables as black boxes (64,602 cells), slow corner, before placement | at least 0 | +179.6 ps, no failing endpoint | `make synth` |
 | Layout, every unit at its `make pnr` size: routed, no router DRC, setup slack at WC and hold slack at BC | all routed, 0 violations, at least 0 | not met: `slx_core` is 74,156 cells at W = 64, `slx_regs` stopped in detailed routing, the other units not run (see the known issues) | `make pnr` |
 | Gate-level `slx_top` W = 128 from X (RTL before the key unit): control outputs known, one XGCD job | known, job passes | not met: known through reset, then `m_axi_awvalid_o` X about 50 cycles after the doorbell | `make pnr` |
 | Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 100.00% (663 of 663) | `make faults` |
