@@ -335,6 +335,8 @@ module slx_chk
 
   // inverse - c - k*M
   logic [R-1:0] inverse_sum, inverse_carry, coef_sum, coef_carry, mod_sum, mod_carry;
+  logic [R-1:0] coef_sum_d, coef_carry_d, mod_sum_d, mod_carry_d;
+  logic [R-1:0] coef_sum_q, coef_carry_q, mod_sum_q, mod_carry_q;
   logic [1:0][R-1:0] inverse_level1, inverse_level2, inverse_level3, inverse_level4;
   logic [5:0] k_shift;
   logic k_negative, k_zero;
@@ -342,26 +344,25 @@ module slx_chk
   assign inverse_sum = port_sum_q[0];
   assign inverse_carry = port_carry_q[0];
 
-  assign coef_sum = coef_from_cm_i ? res_sum_q[RES_CM] : res_sum_q[RES_CU];
-  assign coef_carry = coef_from_cm_i ? res_carry_q[RES_CM] : res_carry_q[RES_CU];
+  assign coef_sum_d = coef_from_cm_i ? res_sum_q[RES_CM] : res_sum_q[RES_CU];
+  assign coef_carry_d = coef_from_cm_i ? res_carry_q[RES_CM] : res_carry_q[RES_CU];
   assign k_negative = inverse_k_i[2];
   assign k_zero = inverse_k_i == 3'd0;
   assign k_shift = (inverse_k_i == 3'd2 || inverse_k_i == 3'b110) ? 6'd1 : 6'd0;
   // -k*M is M rotated by log2|k|, inverted when k is positive
-  assign mod_sum = k_zero ? '0 : (k_negative ? rotate(
+  assign mod_sum_d = k_zero ? '0 : (k_negative ? rotate(
       modulus_a_i ? res_sum_q[RES_A0] : res_sum_q[RES_B0], k_shift
   ) : ~rotate(
       modulus_a_i ? res_sum_q[RES_A0] : res_sum_q[RES_B0], k_shift
   ));
-  assign mod_carry = k_zero ? '0 : (k_negative ? rotate(
+  assign mod_carry_d = k_zero ? '0 : (k_negative ? rotate(
       modulus_a_i ? res_carry_q[RES_A0] : res_carry_q[RES_B0], k_shift
   ) : ~rotate(
       modulus_a_i ? res_carry_q[RES_A0] : res_carry_q[RES_B0], k_shift
   ));
+
   // The coefficient and modulus terms are registered to keep their selects off
   // the resolver path. Their inputs settle before the inverse check starts.
-  logic [R-1:0] coef_sum_q, coef_carry_q, mod_sum_q, mod_carry_q;
-
   always_ff @(posedge clk_i) begin
     if (clear_i) begin
       coef_sum_q   <= '0;
@@ -369,18 +370,23 @@ module slx_chk
       mod_sum_q    <= '0;
       mod_carry_q  <= '0;
     end else begin
-      coef_sum_q   <= coef_sum;
-      coef_carry_q <= coef_carry;
-      mod_sum_q    <= mod_sum;
-      mod_carry_q  <= mod_carry;
+      coef_sum_q   <= coef_sum_d;
+      coef_carry_q <= coef_carry_d;
+      mod_sum_q    <= mod_sum_d;
+      mod_carry_q  <= mod_carry_d;
     end
   end
 
-  assign inverse_level1 = csa(inverse_sum, inverse_carry, ~coef_sum_q);
-  assign inverse_level2 = csa(inverse_level1[1], inverse_level1[0], ~coef_carry_q);
-  assign inverse_level3 = csa(inverse_level2[1], inverse_level2[0], mod_sum_q);
-  assign inverse_level4 = csa(inverse_level3[1], inverse_level3[0], mod_carry_q);
-  assign inverse_pair   = inverse_level4;
+  assign coef_sum = coef_sum_q;
+  assign coef_carry = coef_carry_q;
+  assign mod_sum = mod_sum_q;
+  assign mod_carry = mod_carry_q;
+
+  assign inverse_level1 = csa(inverse_sum, inverse_carry, ~coef_sum);
+  assign inverse_level2 = csa(inverse_level1[1], inverse_level1[0], ~coef_carry);
+  assign inverse_level3 = csa(inverse_level2[1], inverse_level2[0], mod_sum);
+  assign inverse_level4 = csa(inverse_level3[1], inverse_level3[0], mod_carry);
+  assign inverse_pair = inverse_level4;
 
   // resolver input
   always_comb begin
