@@ -89,26 +89,35 @@ Failing checks
 Proofs not closed
 -----------------
 
-``make formal`` runs nine proof files, listed with their depths and times in
-the test plan. It is not part of ``make ci`` because the constant-time proof
-takes about 45 minutes per task and the Bezout run proof about 20
-minutes. The shift, zero-detect and algebra proofs and the two bounded
-ordering proofs run in ``make ci`` through ``make formal-ci`` (93 s in all on
-a loaded machine).
+``make formal`` runs the ring step and eleven proof files, listed with their
+depths and times in the test plan. It is not part of ``make ci`` because the
+constant-time proof takes up to 85 minutes per task, the Bezout run proof
+about 20 minutes and the wide run proofs 40 minutes each. The shift, zero-detect and algebra proofs and the two
+bounded ordering proofs run in ``make ci`` through ``make formal-ci`` (93 s
+in all on a loaded machine).
 
-- The Bezout identities are not asserted in a proof that closes. They follow
-  from the start state, the step tasks, the run proof and the algebra proof by
-  a ring-algebra step that no solver checked. Asserting them on every cycle
-  did not close: 3-induction with the identities among the run invariants
-  (smtbmc yices, W = 8) was stopped undecided after 6 minutes, a bounded run
-  of 22 steps with them (abc bmc3, one of eight cases) did not finish its
-  sixth step in 3 minutes, and the one-step algebra at W = 8 alone was
-  stopped undecided after 4 to 6 minutes (yices and bitwuzla). The products of
-  free a0 and b0 make these hard for the solvers.
-- The Bezout step, run and hold proofs run at W = 8 only. The run proof at
-  W = 12 was stopped undecided after 14 minutes and at W = 16 after 4
-  minutes, both on the RTL before core zeroization, to free the machine for
-  the other proofs.
+- No proof asserts the Bezout identities on every cycle directly. They are
+  closed by the chain of links in the test plan, at W = 8 for the links that
+  read the RTL (load, run8, the step tasks and hold8) and at every W for the
+  start, ring and exact-division links of ``ring_step``. The per-line rules
+  of the step tasks (``slx_fv_red_props``) and the rule table of
+  ``ring_step`` agree by reading, and no tool compares them. Asserting the
+  identities on every cycle did not close: 3-induction with the identities
+  among the run invariants (smtbmc yices, W = 8) was stopped undecided after
+  6 minutes, a bounded run of 22 steps with them (abc bmc3, one of eight
+  cases) did not finish its sixth step in 3 minutes, and the one-step
+  algebra at W = 8 alone was stopped undecided after 4 to 6 minutes (yices
+  and bitwuzla). The products of free a0 and b0 make these hard for the
+  solvers.
+- ``check:formal_bezout_w12`` and ``check:formal_bezout_w16``: the Bezout
+  step, run and hold proofs close at W = 8 only. The run proof at W = 12
+  (``make formal``, smtbmc yices, 1-induction) passed its base case, and its
+  induction step was still undecided when the 40-minute limit stopped it.
+  It shared one core with the constant-time errors task. At W = 16 the base
+  case also passed and the step was undecided at the same limit, run at low
+  priority beside that task, so it had a small fraction of one core. No
+  strengthening was added for these runs, because the run invariants of
+  ``slx_fv_loop`` already take W as a parameter.
 - Termination is bounded (depth 20) and only at W = 8. The constant-time
   proof is bounded at depth 104 and only at W = 8, and it takes the
   arithmetic flags from the other proofs rather than from the datapath. It
@@ -126,10 +135,17 @@ a loaded machine).
 - ``check:formal_order_pdr``: the unbounded abc pdr runs of both harnesses
   timed out undecided after 300 s each. ``make formal`` gives them 30 minutes,
   which has not been run.
-- The figures in the test plan were measured before the debug logic reached
-  the core. On the RTL with it, shift, zero, algebra, the Bezout run and hold
-  tasks and all eight termination cases pass again. The constant-time proof
-  and the Bezout step tasks have not been rerun on it.
+- The constant-time proof had not been run since the debug unit reached the
+  core, and its file list lacked ``slx_dbg``, so it no longer elaborated.
+  With the unit added and the debug request tied idle, the errors task
+  passes at depth 104 (85 minutes on one shared core, 63 minutes of CPU).
+  Its assumptions allow ST_DONE in both copies, so it covers every trace of
+  the valid task too. The valid task was stopped after clearing 89 of its
+  104 steps with no counterexample, because it ran at low priority and
+  could not finish in the time we had.
+- On the RTL with the debug unit, shift, zero, algebra, the Bezout step, run
+  and hold tasks and all eight termination cases pass. The step tasks took
+  10 minutes in all.
 
 Timing and layout
 -----------------

@@ -304,23 +304,28 @@ The cover points of the table above are not yet written as covergroups.
 Proofs
 ------
 
-``make formal`` runs the SymbiYosys proofs in ``formal/``, one file at a time
-with ``scripts/formal.sh NAME``. A file passes only when every task in it ends
-in PASS and SymbiYosys exits cleanly. A bounded proof covers every trace from
+``make formal`` runs the ring step with ``formal/ring_step.py`` and then the
+SymbiYosys proofs in ``formal/``, one file at a time with
+``scripts/formal.sh NAME``. A file passes only when every task in it ends in
+PASS and SymbiYosys exits cleanly, and the ring step passes only when z3
+answers ``unsat`` to every query. A bounded proof covers every trace from
 reset up to its depth, and an unbounded one covers every cycle. The reduction
 proofs drive ``slx_red`` and ``slx_ctl`` through a load and a fast-mode run of
-free operands (a0 nonzero, b0 odd). Times are wall-clock times on a shared,
-heavily loaded machine, with ``JOBS=1`` (two for ``ct``).
+free operands (a0 nonzero, b0 odd). Times are wall-clock times on a shared
+machine with ``JOBS=1``, each file pinned to one core.
 
 ==========================  ============================================  ==============  ===========  ============  =========
 Proof and tasks             Property                                      Engine          Depth        Time          Result
 ==========================  ============================================  ==============  ===========  ============  =========
+ring_step                   The start state meets both identities, and    z3, integers    unbounded,   2 to 4 min    PASS
+                            each of the 44 update rules keeps them and                    every W
+                            divides m or n exactly
 shift (W = 8, 12, 16)       Carry-save shift by 1 to 3 equals the         smtbmc yices    2, complete  24 s          PASS
                             arithmetic shift
 zero (W = 8, 12, 16)        Carry-free zero flag equals value = 0         smtbmc yices    2, complete  20 s          PASS
 algebra                     Exact division of a and u + k*b0 gives exact  smtbmc yices    1, complete  2 s           PASS
                             division of m - k*a0, at every W
-bezout load to diff         INIT gives the start state, and an exact      abc bmc3        2, complete  17 min        PASS
+bezout load to diff         INIT gives the start state, and an exact      abc bmc3        2, complete  10 min        PASS
                             update rule gives that rule's values within
                             the bounds (W = 8)
 bezout run8                 Every select is an exact update rule for a,   smtbmc yices,   unbounded    21 min        PASS
@@ -328,10 +333,14 @@ bezout run8                 Every select is an exact update rule for a,   smtbmc
                             bounds and normal form hold (W = 8)
 bezout hold8                After the zero only holds follow and every    smtbmc yices,   unbounded    under 1 min   PASS
                             value stays (W = 8)                           2-induction
+bezout_w12                  run8 at W = 12                                smtbmc yices,   unbounded    40 min limit  TIMEOUT
+                                                                          1-induction
+bezout_w16                  run8 at W = 16                                smtbmc yices,   unbounded    40 min limit  TIMEOUT
+                                                                          1-induction
 termination case0 to case7  a or b is zero within N_ct(8) = 14 updates,   abc bmc3        20           2 to 5 min    PASS
                             with no hold before it (W = 8)                                             per case
-ct valid, errors            Two cores in constant-time mode on different  abc bmc3        104          43 and 44     PASS
-                            operands take, finish and release in the                                   min
+ct valid, errors            Two cores in constant-time mode on different  abc bmc3        104          85 min        PASS
+                            operands take, finish and release in the                                   (errors)      (errors)
                             same cycles, and the first result comes by
                             step 102 (W = 8)
 ==========================  ============================================  ==============  ===========  ============  =========
@@ -342,13 +351,46 @@ function of the op in flight that ``slx_ctl`` computes, the k tables follow
 b0, and the run window follows the load. With these, a state that meets the
 bounds and holds an exact rule leads to a state that does again.
 
-The Bezout identities follow by induction over the run. The load gives the
-start state, each cycle applies an exact rule to a, b, u and y (run8), the
-matching division of m and n is exact (algebra), and the state then holds
-that rule's values (step tasks). An exact rule adds k*b0*a0 - k*a0*b0 = 0 to
-u*a0 + m*b0 and divides both sides by the same power of two. This last step
-is ring algebra and was not given to a solver. The identities are also
-checked on every cycle of all W = 8 pairs in simulation (``unit_red_loop``).
+Bezout identities
+~~~~~~~~~~~~~~~~~
+
+No single proof asserts u*a0 + m*b0 = a and y*a0 + n*b0 = b on every cycle,
+because that did not close (see the known issues). At W = 8 the identities
+follow by induction over the run from these links, each proved by a solver:
+
+=========  ==============================================================  ==================  ========
+Link       What it proves                                                  Proof               W
+=========  ==============================================================  ==================  ========
+Load       The INIT load gives a = a0, b = b0, u = n = 1 and m = y = 0      bezout load         8
+Start      That state meets both identities                                ring_step start     every W
+Select     Every select that ``slx_ctl`` issues in the run is one of the   bezout run8         8
+           44 update rules, with exact division of a or b and of u or y,
+           and a, b, u and y stay within the bounds
+Exact      The matching division of m or n is then exact                   algebra, ring_step  every W
+                                                                           exact
+Values     From any state within the bounds, a select with exact           bezout shift1 to    8
+           divisions gives that rule's six values, again within the        diff
+           bounds
+Ring       Each rule keeps both identities                                 ring_step ring      every W
+Hold       After the zero only holds follow and the values stay            bezout hold8        8
+=========  ==============================================================  ==================  ========
+
+The ring and exact queries are over unbounded integers. For the exact
+queries the quotient of m or n is given as a term, split on b0 mod 4, because
+z3 did not decide the same claim written with ``mod`` within 60 s. A further
+query shows that an odd b0 leaves only the residues 1 and 3.
+
+The rule table of ``formal/ring_step.py`` is checked before any query runs.
+Its rows must map one to one onto the a-side and b-side ops of
+``slx_core_pkg`` (op OpSideA or OpSideB plus the Bezout line of the case and
+k). Every step of the reference model, on all pairs of 6-bit operands and on
+300 seeded pairs of 16 to 256 bits, in both modes, must be the row of its
+case, shift and k, with exact divisions and the same next state, and every
+row must be taken (137,558 steps). The rules that the step tasks apply per
+select line (``slx_fv_red_props``) are written apart in SystemVerilog with
+the same line order, and their agreement with the table was checked by
+reading only. The identities are also checked on every cycle of all W = 8
+pairs in simulation (``unit_red_loop``).
 
 The constant-time proof leaves the arithmetic to the proofs above:
 
@@ -361,6 +403,13 @@ The constant-time proof leaves the arithmetic to the proofs above:
   and differ in operands, common power, swap and, in the errors task, operand
   status. Jobs are not secret, and the result slot and result handshake are
   always ready.
+- The debug request of each core is tied idle. A core sees exactly this
+  while debug is not permitted, because ``slx_regs`` refuses debug writes
+  then and clears a halt or step one cycle after the permission drops.
+
+The errors task allows ST_DONE in both copies, so its pass covers every
+trace of the valid task as well. On the RTL with the debug unit only the
+errors task was run to its depth.
 
 Ordering proofs
 ---------------
