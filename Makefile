@@ -7,6 +7,7 @@ JOBS ?= $(shell nproc)
 
 BUILD := build
 RUN := scripts/run_check.sh
+RUN_ID := $(shell date +%s.%N)-$(shell echo $$$$)
 export TMPDIR ?= /tmp
 
 SIMARGS := +verilator+rand+reset+2 +verilator+seed+7
@@ -26,17 +27,19 @@ TOP_CONFIGS := top_w64_c1_x8:-GW=64:-GNUM_CORES=1:-GNUM_CTX=8 \
 CORE_CONFIGS := core_w8:-GW=8 core_w16:-GW=16 core_w64:-GW=64 core_w1024:-GW=1024
 
 .PHONY: all ci lint test elab formal formal-ci formal-quick mutants nct perf faults synth pnr clean summary \
-	test-model test-unit test-core test-top results-clear coverage mutant-proofs
+	test-model test-unit test-core test-top results-clear coverage mutant-proofs \
+	test-coverage coverage-check
 
 all: ci
 
-ci: results-clear lint test elab formal-quick mutants summary
+ci: results-clear lint test-coverage coverage-check elab formal-quick mutants summary
 
 $(BUILD):
 	@mkdir -p $(BUILD)
 
 results-clear: | $(BUILD)
 	@rm -f $(BUILD)/results.txt
+	@echo $(RUN_ID) >$(BUILD)/results.run
 
 summary:
 	@scripts/summary.sh
@@ -53,7 +56,7 @@ lint: | $(BUILD)
 	  echo "lint_verilator_$$name $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f rtl/common.f -f rtl/core.f --top-module slx_core $$params"; \
 	  echo "lint_slang_$$name $(SLANG) -q -f rtl/common.f -f rtl/core.f --top slx_core $$params"; \
 	done >>$(BUILD)/lint.cmds
-	@xargs -P 4 -L 1 $(RUN) <$(BUILD)/lint.cmds
+	@xargs -P $(JOBS) -L 1 $(RUN) <$(BUILD)/lint.cmds
 
 # ELABORATION
 elab:
@@ -83,7 +86,7 @@ test-unit:
 	@$(RUN) unit_key scripts/unit.sh key
 
 test-core:
-	@scripts/core_tests.sh
+	@JOBS=$(JOBS) scripts/core_tests.sh
 
 # Every build of dv/top/configs.list, with the check names of scripts/top_tests.sh.
 test-top:
@@ -105,15 +108,26 @@ formal-ci: results-clear formal-quick summary
 formal-quick:
 	@for proof in $(FORMAL_CI_PROOFS); do $(RUN) formal_$$proof scripts/formal.sh $$proof; done
 
+# A check that this invocation has already passed on the unmutated tree
+# stands as the baseline of its rows.
 mutants:
-	@$(RUN) mutants $(PYTHON) scripts/mutants.py run --jobs $(JOBS)
+	@$(RUN) mutants $(PYTHON) scripts/mutants.py run --jobs $(JOBS) --run-id $(RUN_ID)
 
 mutant-proofs:
 	@scripts/mutant_proofs.sh
 
-# COVERAGE, outside the per-landing CI
-coverage:
-	@JOBS=3 scripts/coverage.sh 90
+# COVERAGE
+# make ci runs the tests once with coverage on, then checks the merged data.
+test-coverage:
+	@rm -rf $(BUILD)/coverage
+	@COVERAGE=1 $(MAKE) --no-print-directory test
+
+coverage-check:
+	@$(RUN) coverage scripts/coverage.sh 90
+
+coverage: results-clear test-coverage coverage-check
+	@cat $(BUILD)/logs/coverage.log
+	@scripts/summary.sh
 
 # TARGET CAMPAIGNS, outside the per-landing CI
 perf:

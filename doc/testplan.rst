@@ -106,10 +106,42 @@ Reset in a secret job (finding 6)                  key_reset_sweep  stream cut, 
 SLVERR beside a secret job                         key_slverr       last beat of A and of B while the secret job runs
 Secret constant-time timing (finding 5)            key_ct           zero, not invertible, both even, above w, all ones
 Debug permission with secret jobs (finding 7)      key_debug        every slot secret, halt then a secret job
+Stale key word on a reissued ID                    key_stale        timeout and abort, word in the packet's last cycle
+Halt against secret dispatch                       key_halt_race    halt offset swept over doorbell to key request
 Interrupt coalescing by count and timeout          irq              count 0 and 1, timeout 0, count first, timer first
 Interrupt flag, mask, W1C and error bit            irq              flag restarts the count, rejected job counts, mask, error
 Records of one context reordered across cores      reorder          long constant-time job, short jobs on the other core
 =================================================  ===============  ==========================================================
+
+The cover points are covergroups in ``dv/top/slx_tb_cover.svh``, with
+plain bins and crosses only. They sample the testbench's own view: register
+and memory handshakes at the ports, and the records, key result packets,
+dropped key words and interrupt events that the scoreboards and models see.
+The W = 64 list with two cores, built with ``--coverage-user`` and run with
+seed 1, reaches 185 of their 192 bins. It does not reach these:
+
+- an operand read error on the first or last of several beats, and a key
+  result with RANGE_ERROR, which need operands wider than one word
+  (``read_errors`` and ``key_basic`` at W = 256);
+- an abort of an idle context, DECERR on a record write, a request withdrawn
+  by an abort, and a submission ring of two entries, which no test makes.
+
+Two tests check orderings of the interface specification at the ports:
+
+- In ``key_stale`` the key manager model puts a word with the ID of an ended
+  request on the stream in the cycle that the request's result packet ends,
+  and it keeps taking requests while that word waits. The requests end by
+  KEY_TIMEOUT or by an abort, with served jobs queued behind them. No request
+  may carry the ID while the word waits, KEY_DROPPED must count the word, and
+  every queued job must return its own result or KEY_ERROR.
+- In ``key_halt_race`` every other core is halted, and the halt of core 0 is
+  written at each offset from just before the doorbell of a secret job to
+  four cycles past its key request. A halt answered OKAY must hold, DBG_CTRL
+  must read it and DBG_STATUS must be answered, and the job sends no key
+  request until the halt is cleared. A refused halt leaves no halt bit.
+  With two or more cores, a secret job is then submitted while only core 0
+  is halted. If another core takes it, a second halt of core 0 must be
+  answered OKAY and DBG_STATUS of core 0 must still be answered.
 
 ``dv/top/tests.list`` holds one run per line as the test name, the build
 width and, for ``reorder``, the least number of cores. Every line runs with
@@ -254,52 +286,146 @@ requests makes requests time out before they are accepted. The testbench
 checks every routed word against its slot, that no ID is issued twice while
 in use, that exactly the accepted requests get their result packet, and
 that every word sent is either routed, dropped (counted by the
-``dropped_o`` pulses) or the word that failed its request. ``unit_cpl``
+``dropped_o`` pulses) or the word that failed its request. A directed case
+follows the random run. The first word of a request waits on ``key_in``
+behind a full intake while the request is aborted and its result packet
+frees the ID. The next request must get another ID, the waiting word must be
+dropped and counted, the new request must receive only its own words, and
+the freed ID must be issued again once the word is gone. ``unit_cpl``
 checks the length, data and status of every secret result packet.
+
+``unit_ring`` runs ``slx_regs`` and ``slx_ring`` together against a memory
+model and a stand-in for the stages, cores and ``slx_cpl``. Two of its cases
+cover races at the register port:
+
+- ``halt_against_secret`` posts 192 secret descriptors on one context while
+  halt writes for core 0 land at random points. A halt answered OKAY must
+  read back as set, a monitor checks that no secret job is staged on a core
+  whose halt bit is set, and the case requires both outcomes (OKAY and
+  SLVERR) and at least one halt write that meets a secret pick for core 0
+  in the cycle before and in the cycle it is performed.
+- ``irq_clear_meets_event`` sets a completion event one cycle before, in,
+  and one cycle after the cycle in which a W1C write of IRQ_STATUS is
+  performed. The bit must read 1 after the write in the last two cases and
+  0 in the first.
 
 Coverage
 --------
 
-``make coverage`` builds the unit testbenches, the core testbench at W = 16
-and the top-level testbench at W = 64 with two cores, all with Verilator line
-coverage (``--coverage-line``, which also counts every arm of an ``if`` or
-``case`` as a point), into ``build/coverage``. It runs this subset:
+Coverage is collected from the runs of ``make test`` themselves. With
+``COVERAGE=1`` in the environment, ``scripts/unit.sh``,
+``scripts/core_tests.sh`` and ``scripts/top_tests.sh`` build with
+``--coverage-line --coverage-user``, and every run writes its own data file
+``build/coverage/dat/CHECK.dat``, named after its check. Before it builds
+anything, each script adds the runs it will start to
+``build/coverage/expected.txt``. ``dv/coverage/coverage.vlt`` turns line
+counting off for ``dv/`` and ``formal/``, because the testbench counters only
+slow the runs. Covergroups are not affected by it.
 
-- the six unit testbenches of ``make test`` and the key unit testbench;
-- the W = 16 corner set in fast mode, with aborts, with resets, with one and
-  two upsets (also at the result port) and with secret aborts, and the W = 16
-  random set in constant-time mode;
-- every W = 64 top-level test of ``dv/top/tests.list`` except ``finding2``.
+``make ci`` runs the tests once in this way and then the recorded check
+``coverage`` (``scripts/coverage.sh``). ``make coverage`` runs the same two
+steps on its own and prints the figures. ``make test`` builds without
+coverage, and the mutant runner still takes its commands from its dry run.
 
-The data files are merged with ``verilator_coverage``, and only points in
-``rtl/`` count. Line and branch points are reported apart, and the target
-fails if either is below 90%. A point can be left out only by a line of
-``dv/coverage/exclusions.txt``, which names the file or the file and line,
-then the reason. Any failed run, missing data file or unparsed line of the
-merged report fails the target, and so does an RTL module with no coverage
-data that is not excluded.
+The check merges the data files with ``verilator_coverage`` and counts:
 
-``make coverage`` gave these figures on the current RTL, with the five
-exclusions of ``dv/coverage/exclusions.txt``:
+- line points of ``rtl/``, one for each source line of a statement block;
+- branch points of ``rtl/``, one for each arm of an ``if``, a ``case`` or a
+  conditional operator;
+- every bin and cross bin of every covergroup in the data, and every cover
+  property of the RTL.
 
-========  ======================  ======
-Points    Covered                 Target
-========  ======================  ======
-Lines     2,366 of 2,433 (97.3%)  90%
-Branches  8,035 of 8,774 (91.6%)  90%
-========  ======================  ======
+A line or branch point is counted once for its place in the source, and it is
+hit when any instance of its module hits it in any run of any build. The check
+fails when:
 
-Line points are merged over instances, but branch points are counted once
-per instance, as the merged report lists them. Most missed branch points are
-in ``slx_stage``, ``slx_fifo`` and ``slx_seq``, and
-``build/coverage/missed.txt`` lists every one.
+- lines or branches are below 90%;
+- a bin or an RTL cover property is never hit and is not excluded;
+- a run listed in ``expected.txt`` left no data file;
+- a line of the merged data does not parse;
+- an RTL module that is not excluded has no points at all.
 
-With every testbench already built, ``make coverage`` takes about 25 seconds
-on three cores. A first build takes much longer, mostly for the top-level
-testbench, whose coverage build took over half an hour on a loaded 8-core
-machine.
+``build/coverage/missed.txt`` lists every missed point.
+``dv/coverage/exclusions.txt`` holds every exclusion with its reason, one to a
+line. An exclusion names a file, a file and line (``FILE:LINE``), a line range
+(``FILE:FIRST-LAST``) or a bin (``cover:GROUP.POINT.BIN``). An excluded bin
+that is missing from the data fails the check, so that no stale exclusion
+stays.
 
-The cover points of the table above are not yet written as covergroups.
+Unit and core cover points
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit testbench has a file ``slx_UNIT_cover.sv`` next to it, which binds a
+module of covergroups to the unit's ports. The core testbench adds
+``dv/core/slx_core_cover.sv`` and the ``slx_ctl`` covergroup of the reduction
+loop test when it is built with coverage. Bins are plain values and crosses.
+
+==================  ===================  ==============================================================
+Covergroup          Test                 Bins
+==================  ===================  ==============================================================
+slx_fifo_cg         unit_fifo            empty, partial and full, push and pop (idle, refused or held,
+                                         taken) and their cross, clear at each level
+slx_ctl_cg          unit_red_loop, core  every command, each select line of a (9) and u (26) in the
+                                         first slice, sign of delta in ITER, zero_run_o
+slx_ring_state_cg   unit_ring            every context state crossed with idle
+slx_ring_flow_cg    unit_ring            descriptor fetch and dispatch stalled and taken, abort, bad
+                                         pointer, record error
+slx_ring_error_cg   unit_ring            each descriptor check status and ABORTED on the error path,
+                                         error path stalled
+slx_stage_job_cg    unit_stage           staged status (DONE, ZERO_OPERAND, RANGE_ERROR, READ_ERROR)
+                                         crossed with the opcode, common power crossed with swap
+slx_stage_flow_cg   unit_stage           dispatch and operand read stalled and taken, staged job held,
+                                         abort, abort with a read pending, release
+slx_dma_axi_cg      unit_dma             each R response on a middle and a last beat, each B response,
+                                         AR, AW and W stalls
+slx_dma_grant_cg    unit_dma             a request taken from each read client
+slx_dma_client_cg   unit_dma             read clients in contention, write request stalled and taken,
+                                         write done with and without error
+slx_cpl_result_cg   unit_cpl             results of each core, each core status crossed with secret,
+                                         rerun
+slx_cpl_flow_cg     unit_cpl             each descriptor check status, secret result words stalled and
+                                         taken, their final status, write error, record error,
+                                         interrupts, rerun and fault counts
+slx_key_port_cg     unit_key             request stalled and taken, operand word (middle, last, error),
+                                         operand stall, result stalled and taken, result status
+slx_key_grant_cg    unit_key             a grant to each core
+slx_key_slot_cg     unit_key             both cores waiting, a failed slot, a dropped word, abort
+slx_core_job_cg     core                 opcode crossed with mode and secret, common power, swap
+slx_core_result_cg  core                 each status crossed with mode, rerun
+slx_core_flow_cg    core                 result stalled, result slot busy, abort while busy, halted,
+                                         debug step
+==================  ===================  ==============================================================
+
+The cover points of the top-level table above belong in the top-level
+testbench (``dv/top/slx_tb_cover.svh``), which does not have them yet. Once
+they are built in, the check counts their bins like those of any other
+covergroup.
+
+Results
+~~~~~~~
+
+We ran ``make coverage`` pinned to two cores that another job shared
+(``JOBS=2``). Its unit and core tests ran in full, 120 runs in 40 minutes
+with their builds. We then stopped it and ran the top-level tests of two
+builds alone, W = 64 and W = 256 with two cores and eight contexts
+(``COVERAGE=1 scripts/top_tests.sh c2_w64 c2_w256``, 47 runs in 10 minutes),
+followed by the check. The top-level builds with one core, one or sixteen
+contexts and W = 512 to 2,048 were not run with coverage. Every run passed,
+and the check passed with these figures:
+
+=================================  ===================  ======
+Points                             Covered              Target
+=================================  ===================  ======
+Lines of ``rtl/``                  1,379 of 1,402       90%
+                                   (98.4%)
+Branches of ``rtl/``               960 of 992 (96.8%)   90%
+Covergroup bins and RTL cover      285 of 285, and 2    all
+properties                         excluded
+=================================  ===================  ======
+
+The data holds 277 bins of 18 covergroups and 10 cover properties. Most
+missed branches are in ``slx_ctl``, ``slx_seq`` and ``slx_cpl``, and most
+missed lines in ``slx_chk`` and ``slx_seq``.
 
 Proofs
 ------
@@ -468,3 +594,74 @@ Times are wall-clock for ``make formal-ci`` on one core of the build
 machine. ``make ci`` runs ``make formal-ci``, which also holds the shift,
 zero-detect and algebra proofs. As a check of the harness, a copy of ``slx_cpl_reorder`` that never
 clears a present bit after its read fails ``order_cpl`` at step 11.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds one-line faults of the RTL, drawn by
+``scripts/mutants.py`` with ``shuf`` from the lines of logic of each unit,
+half in control units and half in datapath units, with the fault picked from
+a fixed list of operators. ``make mutants`` applies each row to a copy of the
+tree and runs the check named in the row, and the row passes when that check
+fails. A row whose line no longer holds its old text leaves the table. Rows
+m08 (``slx_regs``) and m16 (``slx_stage``) left it this way, because the halt
+bit is now kept per core and the staging read enables are built per slot.
+
+A row that no check kills passes only with a reason in the waiver column. Four
+rows have one:
+
+- m04 (``slx_cpl``) is waived on reasoning alone, which the table gives.
+- m01, m06 and m22 are proved equivalent to the RTL, and ``make
+  mutant-proofs`` reruns the proofs.
+
+Each proof is a miter of the unit against its mutated copy, with the two
+driven by the same free inputs and every output compared in every cycle.
+Both copies are reset in the first cycle, and ``slx_chk`` is also cleared,
+as the core does after every reset. Invariants that tie the
+registers of the two copies together are proved along with the outputs, so
+both proofs are unbounded.
+
+====  =========  =====  ==============================  ==========
+Row   Unit       W      Engine                          Time
+====  =========  =====  ==============================  ==========
+m01   slx_ctl    8      smtbmc yices, induction         11 s
+m06   slx_ctl    8      smtbmc yices, induction         12 s
+m22   slx_chk    64     abc ``scorr`` then ``pdr``      91 s
+====  =========  =====  ==============================  ==========
+
+Times are wall-clock for ``make mutant-proofs`` on one core of the shared
+build machine. In the ``slx_ctl`` miter, a set zero-seen flag always comes
+with a hold in flight and the lagged zero flag set, which force the hold
+without it. In the ``slx_chk`` miter, every register without a reset starts
+at zero so that ``scorr`` can merge the registers the two copies share. This
+is safe because the first-cycle clear overwrites them before they reach an
+output. The resolver registers are tied only in the states that read them. W = 64 is
+the smallest build width, and ``slx_chk`` is the same at every W up to 126.
+
+As a check of the harness, three faults that change the results were run
+through the same miters. A zero-seen flag that is also set on READ_AB breaks
+the ``slx_ctl`` invariants in the induction step, a delta register reset to all
+ones fails the ``slx_ctl`` base case, and a ``k_shift`` of two instead of one
+fails the ``slx_chk`` miter after 7 s.
+
+The runner keeps each row to the work that its check needs:
+
+- A check that the same make invocation has already run on the unmutated
+  tree stands as the baseline of its rows. ``make results-clear`` writes an
+  invocation ID beside ``build/results.txt``, and the recorded results are
+  used only when that ID matches the one passed to the runner. Otherwise, as
+  with ``make mutants`` alone, the baseline runs in a fresh copy first.
+- A core row runs only its own vector run (``scripts/core_tests.sh
+  core_SET_MODE``), which writes that vector set and builds that width
+  alone.
+- The copy starts with the unmutated build of the testbench, timestamps
+  kept. Verilator rewrites every output file, so the runner hands its build
+  step a make wrapper that first restores the timestamp of each file whose
+  text did not change. Only the C++ that the mutant changed is compiled
+  again. Nothing is restored when the Verilator command line differs from
+  the unmutated build's.
+- The one-core W = 64 top-level testbench, which every top-level row
+  rebuilds, is compiled in eight groups instead of one, so a mutant
+  recompiles about an eighth of its code.
+
+Rows run longest first, ``JOBS`` at a time.

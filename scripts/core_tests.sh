@@ -1,17 +1,37 @@
 #!/usr/bin/env bash
 # Builds the core testbench at each width and runs the model's vector sets,
 # recording each run as core_SET_MODE.
-# Usage: core_tests.sh [WIDTH ...]
+# Usage: core_tests.sh [WIDTH ... | core_SET_MODE]
+# A check name builds its width alone and runs only that run.
 set -uo pipefail
-widths=${*:-8 16 64 256 1024}
+only=
+if [[ ${1:-} == core_* ]]; then
+  only=${1#core_}
+  widths=$(echo "$only" | sed -n 's/^.*_W\([0-9]*\)_.*$/\1/p')
+else
+  widths=${*:-8 16 64 256 1024}
+fi
 jobs=${JOBS:-$(nproc)}
 export vec=build/coretb/vec
 mkdir -p "$vec"
-scripts/run_check.sh core_vectors python3 dv/model/gen_vectors.py "$vec" --seed 1 --count 200
+subset=()
+[ -n "$only" ] && subset=(--widths "$widths" --sets "${only%%_*}")
+scripts/run_check.sh core_vectors python3 dv/model/gen_vectors.py "$vec" --seed 1 --count 200 "${subset[@]}"
+
+# With COVERAGE=1 every run writes build/coverage/dat/CHECK.dat.
+coverage=
+cover_files=
+if [ "${COVERAGE:-0}" = 1 ]; then
+  coverage="--coverage-line --coverage-user dv/coverage/coverage.vlt"
+  cover_files="dv/core/slx_core_cover.sv dv/unit/red_loop/slx_ctl_cover.sv"
+  mkdir -p build/coverage/dat
+fi
+export coverage cover_files
 
 build() {
-  verilator --binary --timing --assert -x-assign unique -x-initial unique -Wall -Wno-UNUSED \
-    -O2 -CFLAGS -O1 -f rtl/common.f -f rtl/core.f dv/core/tb_slx_core.sv \
+  # shellcheck disable=SC2086
+  verilator $coverage --binary --timing --assert -x-assign unique -x-initial unique -Wall -Wno-UNUSED \
+    -O2 -CFLAGS -O1 -f rtl/common.f -f rtl/core.f dv/core/tb_slx_core.sv $cover_files \
     --top-module tb_slx_core -GW="$1" -GNUM_CTX=8 -Mdir "build/coretb/w$1" -o tb -j 2
 }
 export -f build
@@ -22,6 +42,7 @@ run() {
   local w=$1 set=$2 label=$3
   shift 3
   local log=build/coretb/${set}_$label.log
+  [ -n "$coverage" ] && set -- "$@" "+verilator+coverage+file+build/coverage/dat/core_${set}_$label.dat"
   "build/coretb/w$w/tb" +verilator+rand+reset+2 +VEC="$vec/$set.txt" +SEED=1 "$@" >"$log" 2>&1 &&
     grep -Eq '^[0-9]+ passed, 0 failed' "$log"
 }
@@ -65,6 +86,17 @@ export -f run
     done
   done
 } >build/coretb/runs.txt
+[ -n "$coverage" ] && awk '{print "core_" $2 "_" $3}' build/coretb/runs.txt >>build/coverage/expected.txt
+
+if [ -n "$only" ]; then
+  awk -v only="$only" '$2 "_" $3 == only' build/coretb/runs.txt >build/coretb/runs.one
+  mv build/coretb/runs.one build/coretb/runs.txt
+  if [ ! -s build/coretb/runs.txt ]; then
+    echo "FAIL core_$only" >>build/results.txt
+    echo "no core run named core_$only"
+    exit 0
+  fi
+fi
 
 # model traces for the halt runs, which read the first 100 jobs of a set
 awk '$3 == "halt" && $2 !~ /exhaustive/ {print $1, $2}' build/coretb/runs.txt | sort -u |
@@ -77,7 +109,7 @@ xargs -P "$jobs" -L 1 bash -c 'scripts/run_check.sh core_${1}_$2 bash -c "run $0
 
 # The constant-time count must agree across the shards of one set: one
 # count per opcode.
-if [[ " $widths " == *" 8 "* ]]; then
+if [ -z "$only" ] && [[ " $widths " == *" 8 "* ]]; then
   pairs=$(cat build/coretb/exhaustive_W8_ct_s*.log 2>/dev/null |
     sed -n 's/^ct \([A-Z]*\) w=\([0-9]*\): [0-9]* jobs, \([0-9]*\) cycles.*/\1 \2 \3/p' | sort -u)
   ops=$(echo "$pairs" | awk 'NF {print $1}' | sort -u | wc -l)

@@ -3,7 +3,8 @@
 # With no argument every build of dv/top/configs.list runs. NUM_CORES runs
 # dv/top/tests.list alone with that many cores and eight contexts. A check is
 # named top_TEST_cCORES_wW, with _xN added when the build has N contexts
-# other than eight.
+# other than eight. TOP_SEED picks the seed of the random initial state
+# (default 1), and a run with another seed adds _sSEED to the check name.
 set -uo pipefail
 jobs=${JOBS:-$(nproc)}
 tests=dv/top/tests.list
@@ -50,21 +51,35 @@ while read -r w cores contexts words; do
   done
 done <build/top/configs.txt | sort -k2,2nr -s >build/top/runs.txt
 
+# With COVERAGE=1 every run writes build/coverage/dat/CHECK.dat.
+coverage=
+if [ "${COVERAGE:-0}" = 1 ]; then
+  coverage="--coverage-line --coverage-user dv/coverage/coverage.vlt"
+  mkdir -p build/coverage/dat
+  awk '{print "top_" $5 "_" $1}' build/top/runs.txt >>build/coverage/expected.txt
+fi
+export coverage
+
 # The wide datapath puts a 2,052-bit '0 replication past the default limit.
 # Constructors and initial blocks run once, so they are compiled without
 # optimization to shorten the wide builds. At W = 64 nothing is optimized,
 # which takes a third off the build (mutant runs repeat it) while every test
 # still runs in seconds. The testbench forces the reset synchronizer at time
 # zero, which Verilator reports as a second driver of that flop.
+# The mutant rows rebuild the one-core W = 64 testbench, so its C++ goes into
+# eight compile groups instead of one. A mutant then recompiles about an
+# eighth of the code, while the full build takes about 40% longer.
 build_one() {
   local w=$1 cores=$2 contexts=$3 threads=$4
-  local name fast=-O1
+  local name fast=-O1 groups=()
   name=$(config_name "$w" "$cores" "$contexts")
   [ "$w" -le 64 ] && fast=-O0
+  [ "$name" = c1_w64 ] && groups=(--output-groups 8)
   mkdir -p "build/top/$name"
-  scripts/run_check.sh "build_top_$name" verilator --binary --timing --assert \
+  # shellcheck disable=SC2086
+  scripts/run_check.sh "build_top_$name" verilator $coverage --binary --timing --assert \
     -x-assign unique -x-initial unique -Wno-WIDTH -Wno-MULTIDRIVEN --replication-limit 16384 -O2 \
-    -MAKEFLAGS "OPT_FAST=$fast OPT_SLOW=-O0 OPT_GLOBAL=$fast" --output-split-cfuncs 2000 \
+    -MAKEFLAGS "OPT_FAST=$fast OPT_SLOW=-O0 OPT_GLOBAL=$fast" --output-split-cfuncs 2000 "${groups[@]}" \
     --top-module tb_slx_top -GW="$w" -GNUM_CORES="$cores" -GNUM_CTX="$contexts" \
     -Mdir "build/top/$name" -f rtl/top.f -f dv/top/tb.f -o sim -j "$threads"
 }
@@ -83,6 +98,8 @@ run_one() {
   local name=$1 w=$2 test=$3 limit=$4
   local dir=build/top/$name
   local cases=dv/tests/cases/top_$test.txt
+  local log=$dir/$test.log
+  [ "$TOP_SEED" = 1 ] || log=$dir/${test}_s$TOP_SEED.log
   local source=()
   [ -f "$cases" ] && source=(--jobs "$cases")
   [ -x "$dir/sim" ] || { echo "no simulator in $dir"; return 1; }
@@ -95,14 +112,19 @@ run_one() {
   else
     cp "$dir/$test.all" "$dir/$test.vec"
   fi
-  timeout "$TOP_TIME_LIMIT" "$dir/sim" +TEST="$test" +VECTORS="$dir/$test.vec" +SEED=1 +verilator+seed+1 \
-    +verilator+rand+reset+2 >"$dir/$test.log" 2>&1
-  grep -q "^TEST $test PASS" "$dir/$test.log"
+  local dat=()
+  [ -n "$coverage" ] && dat=("+verilator+coverage+file+build/coverage/dat/top_${test}_$name.dat")
+  timeout "$TOP_TIME_LIMIT" "$dir/sim" +TEST="$test" +VECTORS="$dir/$test.vec" +SEED=1 +verilator+seed+"$TOP_SEED" \
+    +verilator+rand+reset+2 "${dat[@]}" >"$log" 2>&1
+  grep -q "^TEST $test PASS" "$log"
 }
 export -f run_one
 export TOP_TIME_LIMIT=$time_limit
+export TOP_SEED=${TOP_SEED:-1}
+suffix=
+[ "$TOP_SEED" = 1 ] || suffix=_s$TOP_SEED
 
 # Runs go widest first, so the long ones do not trail at the end.
 xargs -P "$jobs" -L 1 bash -c \
-  'scripts/run_check.sh "top_${4}_$0" bash -c "run_one $0 $1 $4 $5"' <build/top/runs.txt
+  'scripts/run_check.sh "top_${4}_$0'"$suffix"'" bash -c "run_one $0 $1 $4 $5"' <build/top/runs.txt
 exit 0

@@ -68,20 +68,22 @@ everything that is missing or failing.
 
 ## Running
 
-The test command is `make ci`, which runs `lint`, `test`, `elab`, the quick
-proofs of `make formal-ci` and `mutants`, and ends with a line of passed and
-failed checks. A failing check
+The test command is `make ci`, which runs `lint`, `test` with coverage on,
+the coverage check, `elab`, the quick proofs of `make formal-ci` and
+`mutants`, and ends with a line of passed and failed checks. A failing check
 that `doc/known_issues.rst` names is reported there and does not fail the
 run. It needs Verilator 5, slang, Yosys with read_slang, Python 3.11 and GNU
 make.
 
-`.ci/run` on a clean clone, pinned to six cores of an 8-core machine
-(`taskset -c 2-7`), took 31 minutes (1,853 s), of which `mutants` took about
-20. At the same time `make ci` ran on the other two cores
-(`taskset -c 0,1`, `JOBS=2`): lint, test, elab and the quick proofs took 38
-minutes and the mutant rows had not finished after another 10, so on two
-cores the whole run takes well over the 60 minutes it should. The known
-issues give the figures.
+`make ci` must finish within 60 minutes on two cores. On a clean clone,
+pinned to two cores of an 8-core machine whose other six cores were running
+other builds (`taskset -c 0,1 make ci JOBS=2`, empty HOME), it took 53
+minutes (3,182 s). Lint took under a minute, the model and unit tests 4
+minutes, the core vector runs 11, the top-level tests 22 (19 of them for the
+nine testbench builds), elaboration 1, the quick proofs 1.5 and the 38
+mutant rows 13. That run was taken before `make ci` ran the tests with
+coverage on, and `make ci` with coverage has not yet been timed on two
+cores. `JOBS` defaults to the number of cores that `nproc` reports.
 
 | Target | What it runs |
 |---|---|
@@ -90,7 +92,7 @@ issues give the figures.
 | `make elab` | Yosys elaboration, fails on a latch, loop, undriven or multiply driven net |
 | `make mutants` | The mutant table run against its tests, part of `make ci` |
 | `make mutant-proofs` | SymbiYosys miters of surviving mutants against the RTL |
-| `make coverage` | Line and branch coverage of `rtl/` over unit, core and top-level tests (not part of `make ci`) |
+| `make coverage` | `make test` built with coverage, then the line, branch and cover point check that `make ci` also runs |
 | `make formal` | Every SymbiYosys proof at W = 8 to 16, up to an hour per proof (not part of `make ci`) |
 | `make formal-ci` | The proofs that finish in minutes (shift, zero, algebra, order_cpl, order_ring), part of `make ci` |
 | `make perf` | Target figures on the core harness and the sustained top-level load |
@@ -141,7 +143,8 @@ and no result backpressure.
 | Gate-level `slx_top` W = 128 from X (RTL before the key unit): control outputs known, one XGCD job | known, job passes | not met: known through reset, then `m_axi_awvalid_o` X about 50 cycles after the doorbell | `make pnr` |
 | Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 100.00% (663 of 663) | `make faults` |
 | Same at W = 64 | at least 99% | 99.38% (319 of 321) | `make faults` |
-| Line and branch coverage of `rtl/`, unit, core and top-level subset | at least 90% | 97.3% of lines, 91.6% of branches | `make coverage` |
+| Line and branch coverage of `rtl/`, every unit and core test, top-level tests of the W = 64 and 256 two-core builds | at least 90% | 98.4% of lines, 96.8% of branches | `make coverage` |
+| Covergroup bins of the unit and core testbenches and RTL cover properties | every bin hit or excluded | 285 of 285, 2 excluded | `make coverage` |
 
 The constant-time bound study (`make nct`) runs every pair exhaustively up to
 w = 8 in its quick form and to w = 12 in full, and an annealing search at 16
