@@ -106,6 +106,7 @@ FORMAL_CI_PROOFS := shift zero algebra order_cpl order_ring
 formal-ci: results-clear formal-quick summary
 
 formal-quick:
+	@$(RUN) formal_ring_step $(PYTHON) formal/ring_step.py
 	@for proof in $(FORMAL_CI_PROOFS); do $(RUN) formal_$$proof scripts/formal.sh $$proof; done
 
 # A check that this invocation has already passed on the unmutated tree

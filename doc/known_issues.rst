@@ -82,9 +82,10 @@ Proofs not closed
 ``make formal`` runs the ring step and eleven proof files, listed with their
 depths and times in the test plan. It is not part of ``make ci`` because the
 constant-time proof takes up to 85 minutes per task, the Bezout run proof
-about 20 minutes and the wide run proofs 40 minutes each. The shift, zero-detect and algebra proofs and the two
-bounded ordering proofs run in ``make ci`` through ``make formal-ci`` (93 s
-in all on a loaded machine).
+about 20 minutes and the wide run proofs 40 minutes each. The ring step, the
+shift, zero-detect and algebra proofs and the two bounded ordering proofs run
+in ``make ci`` through ``make formal-ci`` (93 s in all on a loaded machine
+before the ring step, which adds about a minute).
 
 - No proof asserts the Bezout identities on every cycle directly. They are
   closed by the chain of links in the test plan, at W = 8 for the links that

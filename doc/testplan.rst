@@ -443,7 +443,7 @@ machine with ``JOBS=1``, each file pinned to one core.
 ==========================  ============================================  ==============  ===========  ============  =========
 Proof and tasks             Property                                      Engine          Depth        Time          Result
 ==========================  ============================================  ==============  ===========  ============  =========
-ring_step                   The start state meets both identities, and    z3, integers    unbounded,   2 to 4 min    PASS
+ring_step                   The start state meets both identities, and    z3, integers    unbounded,   63 s          PASS
                             each of the 44 update rules keeps them and                    every W
                             divides m or n exactly
 shift (W = 8, 12, 16)       Carry-save shift by 1 to 3 equals the         smtbmc yices    2, complete  24 s          PASS
@@ -591,8 +591,8 @@ order_pdr       abc pdr           none    TIMEOUT after 300 s per task    ``form
 ==============  ================  ======  ==============================  ===============
 
 Times are wall-clock for ``make formal-ci`` on one core of the build
-machine. ``make ci`` runs ``make formal-ci``, which also holds the shift,
-zero-detect and algebra proofs. As a check of the harness, a copy of ``slx_cpl_reorder`` that never
+machine. ``make ci`` runs ``make formal-ci``, which also holds the ring
+step and the shift, zero-detect and algebra proofs. As a check of the harness, a copy of ``slx_cpl_reorder`` that never
 clears a present bit after its read fails ``order_cpl`` at step 11.
 
 Mutants
