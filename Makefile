@@ -93,7 +93,7 @@ test-top:
 	@JOBS=$(JOBS) scripts/top_tests.sh
 
 # PROOFS AND MUTANTS
-FORMAL_PROOFS := shift zero algebra bezout bezout_wide termination ct order_cpl order_ring order_pdr
+FORMAL_PROOFS := shift zero algebra bezout bezout_w12 bezout_w16 termination ct order_cpl order_ring order_pdr
 
 formal: results-clear
 	@$(RUN) formal_ring_step $(PYTHON) formal/ring_step.py
@@ -106,6 +106,7 @@ FORMAL_CI_PROOFS := shift zero algebra order_cpl order_ring
 formal-ci: results-clear formal-quick summary
 
 formal-quick:
+	@$(RUN) formal_ring_step $(PYTHON) formal/ring_step.py
 	@for proof in $(FORMAL_CI_PROOFS); do $(RUN) formal_$$proof scripts/formal.sh $$proof; done
 
 # A check that this invocation has already passed on the unmutated tree
