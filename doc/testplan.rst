@@ -578,7 +578,8 @@ The runner keeps each row to the work that its check needs:
   step a make wrapper that first restores the timestamp of each file whose
   text did not change. Only the C++ that the mutant changed is compiled
   again. Nothing is restored when the Verilator command line differs from
-  the unmutated build's.
+  the unmutated build's. A row is built with coverage on when its seed was,
+  so the coverage builds of ``make ci`` serve as seeds.
 - The one-core W = 64 top-level testbench, which every top-level row
   rebuilds, is compiled in eight groups instead of one, so a mutant
   recompiles about an eighth of its code.
