@@ -31,6 +31,7 @@ class slx_tb_key_tests extends slx_tb_tests;
       "key_debug": test_key_debug();
       "key_stale": test_key_stale();
       "key_halt_race": test_key_halt_race();
+      "key_withdraw": test_key_withdraw();
       default: slx_tb_error($sformatf("unknown key test %s", name));
     endcase
     key.finish();
@@ -409,6 +410,52 @@ class slx_tb_key_tests extends slx_tb_tests;
     if (other != 0) env.submit(other, secret("other context").job);
     env.finish();
     slx_tb_note($sformatf("key_abort: second abort at %0d", abort_cycle));
+  endtask
+
+  // REQUEST WITHDRAWN BY AN ABORT
+  task test_key_withdraw();
+    int unsigned other = env.num_ctx > 1 ? 1 : 0;
+    slx_tb_key_plan plan;
+    longint unsigned start;
+    int unsigned withdrawn = key.withdrawn;
+    mem.set_latency(20, 40);
+    wait_ready();
+    env.setup(0);
+    if (other != 0) env.setup(other);
+
+    // the key manager holds ready low, so the request stays on the port
+    key.req_stall = 100;
+    plan = secret("withdrawn", KEY_SILENT);
+    plan.optional = 1;
+    expect_aborted(plan);
+    env.submit(0, plan.job);
+    if (other != 0) env.submit(other, plain("other context"));
+    start = slx_tb_cycle;
+    while (!key.vif.req_valid_q) begin
+      if (slx_tb_cycle - start > 20000) begin
+        slx_tb_error("key_withdraw: key_req_valid_o never rose");
+        break;
+      end
+      cycles(1);
+    end
+    cycles(50);
+    if (!key.vif.req_valid_q) slx_tb_error("key_withdraw: key_req_valid_o fell before the abort");
+    abort_context(0);
+    env.wait_all(100000);
+
+    // no packet for a request that was never sent
+    if (key.withdrawn != withdrawn + 1)
+      slx_tb_error($sformatf("key_withdraw: %0d requests withdrawn, expected one", key.withdrawn - withdrawn));
+    if (plan.request != null) slx_tb_error("key_withdraw: the withdrawn request was taken");
+    if (plan.job.seen_status != ST_ABORTED)
+      slx_tb_error($sformatf("key_withdraw: record status %h, expected ABORTED", plan.job.seen_status));
+    wait_quiet();
+
+    // the context and the port go on
+    key.req_stall = 20;
+    env.submit(0, secret("after withdrawal").job);
+    if (other != 0) env.submit(other, secret("other context").job);
+    env.finish();
   endtask
 
   // RESULT IDS, DESIGN REVIEW ROW 14

@@ -29,6 +29,9 @@ class slx_tb_tests;
       "bad_doorbell": test_bad_doorbell();
       "cq_full": test_cq_full();
       "abort": test_abort();
+      "abort_idle": test_abort_idle();
+      "record_decerr": test_record_decerr();
+      "ring_two": test_ring_two();
       "reset_traffic": test_reset_traffic();
       "finding2": test_finding2();
       "finding4": test_finding4();
@@ -36,7 +39,7 @@ class slx_tb_tests;
       "sustained": test_sustained();
       "debug_regs": test_debug_regs();
       "key_basic", "key_framing", "key_dropped", "key_timeout", "key_abort", "key_result_id", "key_reset_sweep",
-      "key_slverr", "key_ct", "key_debug", "key_stale", "key_halt_race": begin
+      "key_slverr", "key_ct", "key_debug", "key_stale", "key_halt_race", "key_withdraw": begin
         slx_tb_key_tests key_tests = new(env, ctl, rng.next32());
         key_tests.run(name);
       end
@@ -755,6 +758,137 @@ class slx_tb_tests;
 
     // the context runs again from the tail
     for (int unsigned i = 0; i < 4; i++) env.submit(0, env.take("after abort"));
+    env.finish();
+  endtask
+
+  // ABORT OF AN IDLE CONTEXT
+  // Aborts context 0 while it holds no job and checks that it ends ACTIVE with
+  // no memory access and no record.
+  task abort_idle(string where);
+    slx_tb_ctx ctx0 = env.ctx[0];
+    bit [31:0] value;
+    bit [31:0] cq_tail;
+    int unsigned log_start = mem.log.size();
+    longint unsigned start;
+    lite.read_ok(ctx0.addr(REG_CQ_TAIL), cq_tail);
+    lite.write_ok(ctx0.addr(REG_CTX_CTRL), 32'h0000_0103);
+    start = lite.write_cycle;
+    forever begin
+      lite.read_ok(ctx0.addr(REG_CTX_CTRL), value);
+      if (!value[1]) break;
+      if (slx_tb_cycle - start > 2000) begin
+        slx_tb_error($sformatf("%s: abort of an idle context not finished after 2000 cycles", where));
+        break;
+      end
+      cycles(4);
+    end
+    slx_tb_note($sformatf("%s: idle abort took %0d cycles", where, slx_tb_cycle - start));
+    ctx0.expect_state(CTX_ACTIVE);
+    lite.expect_read(ctx0.addr(REG_SQ_HEAD), ctx0.tail);
+    lite.expect_read(ctx0.addr(REG_CQ_TAIL), cq_tail);
+    ctx0.read_status(value);
+    if (!value[2] || value[31:16] != 0) slx_tb_error($sformatf("%s: status %h after an idle abort", where, value));
+    if (mem.log.size() != log_start)
+      slx_tb_error($sformatf("%s: %0d memory accesses during an idle abort", where, mem.log.size() - log_start));
+  endtask
+
+  task test_abort_idle();
+    slx_tb_ctx ctx0 = env.ctx[0];
+    mem.set_latency(8, 16);
+    wait_ready();
+    env.setup(0, 2, 2);
+
+    // fresh context, then after jobs
+    abort_idle("fresh");
+    for (int unsigned i = 0; i < 3; i++) env.submit(0, env.take("before idle abort"));
+    env.wait_all(100000);
+    ctx0.wait_idle(10000);
+    abort_idle("after jobs");
+
+    // idle context in ERROR
+    lite.write_refused(ctx0.addr(REG_SQ_TAIL), 2 * ctx0.sq_size());
+    ctx0.expect_state(CTX_ERROR);
+    lite.write_ok(REG_IRQ_STATUS, 32'h1 << 16);
+    abort_idle("in ERROR");
+
+    // the context still runs jobs and wraps
+    for (int unsigned i = 0; i < 6; i++) env.submit(0, env.take("after idle abort"));
+    env.finish();
+  endtask
+
+  // RECORD WRITE ANSWERED WITH DECERR
+  task test_record_decerr();
+    slx_tb_ctx ctx0 = env.ctx[0];
+    bit [31:0] value;
+    bit [63:0] slot;
+    slx_tb_job job;
+    mem.set_latency(20, 60);
+    env.check_counters = 0;
+    wait_ready();
+    lite.write_ok(REG_IRQ_MASK, 32'hFFFF_0000);
+    env.setup(0, 2, 2);
+    if (env.num_ctx > 1) env.setup(1);
+    for (int unsigned i = 0; i < 2; i++) env.submit(0, env.take("before record error"));
+    env.wait_all(100000);
+
+    // the third record fails, context 1 keeps running
+    ctx0.polled = 0;
+    slot = ctx0.cq_base + 16 * (ctx0.records % ctx0.cq_size());
+    mem.add_error(1'b1, slot, slot + 16, RESP_DECERR, 1);
+    job = env.take("record decerr");
+    job.may_skip = 1;
+    job.any_status = 1;
+    env.submit(0, job);
+    if (env.num_ctx > 1)
+      fork
+        stream(1, 4, 200);
+      join_none
+    wait_state(0, CTX_ERROR, 100000);
+    cycles(200);
+
+    // ERROR, error interrupt, tail past the slot
+    lite.expect_read(ctx0.addr(REG_CQ_TAIL), (ctx0.records + 1) & (2 * ctx0.cq_size() - 1));
+    lite.read_ok(REG_IRQ_STATUS, value);
+    if (!value[16]) slx_tb_error($sformatf("record decerr: error interrupt not set (%h)", value));
+    if (!ctl.irq) slx_tb_error("record decerr: irq_o low with the error bit set and enabled");
+    lite.write_ok(REG_IRQ_STATUS, 32'h1 << 16);
+    ctx0.wait_idle(20000);
+    ctx0.expect_state(CTX_ERROR);
+
+    // recovery
+    ctx0.lock.get();
+    ctx0.pending.delete();
+    ctx0.lock.put();
+    ctx0.disable_ctx();
+    ctx0.enable();
+    ctx0.polled = 1;
+    for (int unsigned i = 0; i < 3; i++) env.submit(0, env.take("after record decerr"));
+    env.finish();
+  endtask
+
+  // TWO-ENTRY SUBMISSION RING
+  task test_ring_two();
+    slx_tb_ctx ctx0 = env.ctx[0];
+    mem.set_latency(20, 80);
+    mem.set_stalls(10);
+    wait_ready();
+    env.setup(0, 1, 2);
+    if (env.num_ctx > 1) begin
+      env.setup(1, 1, 1);
+      fork
+        stream(1, 7, 100);
+      join_none
+    end
+
+    // one doorbell per job, then a full ring on one doorbell
+    for (int unsigned i = 0; i < 9; i++) env.submit(0, env.take("two-entry ring"));
+    env.wait_all(100000);
+    for (int unsigned lap = 0; lap < 3; lap++) begin
+      for (int unsigned i = 0; i < ctx0.sq_size(); i++) env.submit(0, env.take("two-entry ring, full"), 0);
+      ctx0.ring();
+      env.wait_all(100000);
+    end
+    if (ctx0.records != 15) slx_tb_error($sformatf("ring_two: %0d records, expected 15", ctx0.records));
     env.finish();
   endtask
 
