@@ -10,9 +10,10 @@ Features not built
 
 - The cover points of the test plan are written as covergroups in the
   top-level testbench, but ``make coverage`` does not count their bins yet
-  and is not part of ``make ci``. No test aborts an idle context, answers a
-  record write with DECERR, withdraws a key request by an abort or uses a
-  submission ring of two entries, so those four bins are never reached.
+  and is not part of ``make ci``. The W = 64 list with two cores, run with
+  ``COVERAGE=1`` and its bins read from the merged data outside ``make coverage``, reaches
+  189 of the 192 bins. The other three need W = 256, and no merged count
+  over both widths has been made.
 
 Upset campaign misses
 ---------------------

@@ -84,9 +84,12 @@ Zero operands, bits above w, both even             bad_operands     each in both
 Descriptor checks and their order                  bad_desc         every field of the table, four precedence pairs
 Operand and descriptor read errors                 read_errors      first, middle and last beat, SLVERR and DECERR
 Result and record write errors                     write_errors     first and last beat, record error enters ERROR
+Record write answered with DECERR                  record_decerr    ERROR, error interrupt, CQ_TAIL past the slot
 Doorbell and completion-head rules                 bad_doorbell     out of range, backwards, past S, full ring, in flight
 Full completion ring stalls only its context       cq_full          Sc = 2 full while another context completes 10 jobs
+Submission ring of two entries                     ring_two         S = 2 over several laps, full ring on one doorbell
 Abort with jobs in the core and staged             abort            one running, one staged, unfetched queue skipped
+Abort of an idle context                           abort_idle       fresh, after jobs and in ERROR, no access, runs again
 Reset in traffic and access right after            reset_traffic    two rounds, write and read in the first cycle after
 Swap of an even b0 undone (review finding 2)       finding2         XGCD(3,4), XGCD(3,8), INV(3 mod 8), random even b0
 Shared storage does not stall others (finding 4)   finding4         long constant-time job and 12 invalid descriptors
@@ -101,6 +104,7 @@ Dropped words and KEY_DROPPED                      key_dropped      unknown IDs,
 Request timeout (finding 12)                       key_timeout      every slot silent, partial stream, slow but in time,
                                                                     request never taken and withdrawn
 Abort of secret jobs (finding 12)                  key_abort        waiting on words, one in a core and one staged
+Key request withdrawn by an abort                  key_withdraw     ready held low, no result packet, record ABORTED
 Result packet IDs on one handle (finding 14)       key_result_id    one aborted, both running
 Reset in a secret job (finding 6)                  key_reset_sweep  stream cut, reduction cut, state read after reset
 SLVERR beside a secret job                         key_slverr       last beat of A and of B while the secret job runs
@@ -118,13 +122,10 @@ plain bins and crosses only. They sample the testbench's own view: register
 and memory handshakes at the ports, and the records, key result packets,
 dropped key words and interrupt events that the scoreboards and models see.
 The W = 64 list with two cores, built with ``--coverage-user`` and run with
-seed 1, reaches 185 of their 192 bins. It does not reach these:
-
-- an operand read error on the first or last of several beats, and a key
-  result with RANGE_ERROR, which need operands wider than one word
-  (``read_errors`` and ``key_basic`` at W = 256);
-- an abort of an idle context, DECERR on a record write, a request withdrawn
-  by an abort, and a submission ring of two entries, which no test makes.
+seed 1, reaches 189 of their 192 bins. The three it misses are an operand
+read error on the first or last of several beats and a key result with
+RANGE_ERROR. They need operands wider than one word and are left to
+``read_errors`` and ``key_basic`` at W = 256.
 
 Two tests check orderings of the interface specification at the ports:
 
