@@ -10,10 +10,10 @@ Features not built
 
 - The cover points of the test plan are written as covergroups in the
   top-level testbench, but ``make coverage`` does not count their bins yet
-  and is not part of ``make ci``. The W = 64 list with two cores, run with
-  ``COVERAGE=1`` and its bins read from the merged data outside ``make coverage``, reaches
-  189 of the 192 bins. The other three need W = 256, and no merged count
-  over both widths has been made.
+  and is not part of ``make ci``. We ran the W = 64 list with two cores and
+  ``COVERAGE=1`` and read the bins from the merged data. It reaches 189 of
+  the 192 bins, and the other three need W = 256. No count merged over both
+  widths has been made.
 
 Upset campaign misses
 ---------------------
