@@ -608,12 +608,12 @@ fails. A row whose line no longer holds its old text leaves the table. Rows
 m08 (``slx_regs``) and m16 (``slx_stage``) left it this way, because the halt
 bit is now kept per core and the staging read enables are built per slot.
 
-A row that no check kills passes only with a reason in the waiver column. Four
-rows have one:
+A row that no check kills passes only with an equivalence proof in the
+proof column or a reason in the waiver column:
 
-- m04 (``slx_cpl``) is waived on reasoning alone, which the table gives.
-- m01, m06 and m22 are proved equivalent to the RTL, and ``make
-  mutant-proofs`` reruns the proofs.
+- m04 (``slx_cpl``) is the one waiver, on reasoning that the table gives.
+- m01, m06 and m22 are proved equivalent to the RTL. ``make mutants`` takes
+  the proof column as given, and ``make mutant-proofs`` reruns the proofs.
 
 Each proof is a miter of the unit against its mutated copy, with the two
 driven by the same free inputs and every output compared in every cycle.

@@ -13,7 +13,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
-COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "waiver"]
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "waiver", "proof"]
 
 # UNITS BY ROLE
 CONTROL = ["slx_ctl", "slx_seq", "slx_ring", "slx_regs", "slx_dma", "slx_cpl", "slx_dbg", "slx_key"]
@@ -182,7 +182,11 @@ def read_table():
     if not TABLE.exists():
         return []
     lines = TABLE.read_text().splitlines()
-    return [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:] if line.strip()]
+    rows = [dict(zip(COLUMNS, line.split("\t"))) for line in lines[1:] if line.strip()]
+    for row in rows:
+        for column in COLUMNS:
+            row.setdefault(column, "")
+    return rows
 
 
 def write_table(rows):
@@ -224,6 +228,7 @@ def draw(args):
                 "new": new,
                 "test": tests[unit],
                 "waiver": "",
+                "proof": "",
             }
         )
         print(f"{rows[-1]['id']}  {place}  {name}: {code}  ->  {new}")
@@ -418,11 +423,14 @@ def run(args):
     print(f"{'id':4} {'unit':9} {'place':26} {'test':22} result")
     for row in rows:
         state, note = results[row["id"]]
-        if state == "killed" or (state == "survived" and row["waiver"]):
+        # A survivor passes only on an equivalence proof or a waiver with its reason.
+        if state == "killed" or (state == "survived" and (row["proof"] or row["waiver"])):
             killed += 1
         else:
             failed += 1
-        if state == "survived" and row["waiver"]:
+        if state == "survived" and row["proof"]:
+            note = f"proved equivalent: {row['proof']}"
+        elif state == "survived" and row["waiver"]:
             note = f"waived: {row['waiver']}"
         place = f"{Path(row['file']).name}:{row['line']}"
         print(f"{row['id']:4} {row['unit']:9} {place:26} {row['test']:22} {state} {note}")
