@@ -77,6 +77,8 @@ export GDS_ALLOW_EMPTY = fake.*
 # Hold is repaired to 5 ps, because detailed routing took up to 2 ps of the
 # hold slack left after global routing.
 export HOLD_SLACK_MARGIN = 5
+export PRE_CTS_TCL = $(SLX_ROOT)/syn/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SLX_ROOT)/syn/repair.tcl
 
 # SIGNOFF FIGURES
 export POST_FINAL_REPORT_TCL = $(SLX_ROOT)/syn/signoff.tcl

@@ -108,16 +108,25 @@ W = 128, one core and eight contexts.
 | Unit | Size in `make pnr` |
 |---|---|
 | `slx_regs`, `slx_ring`, `slx_dma`, `slx_stage`, `slx_cpl`, `slx_key` | W = 128, one core, eight contexts |
-| `slx_core` | W = 64, eight contexts, because at W = 128 it is far past 40,000 cells (74,156 cells even at W = 64) |
+| `slx_seq`, `slx_ctl`, `slx_red`, `slx_dbg`, `slx_cpa`, `slx_chk` | W = 64, one at a time, because `slx_core` is far past 40,000 cells at W = 128 (74,156 cells even at W = 64) |
 
 Only the flow defines `SLX_RAM_MACRO`. With it, `slx_ram_1r1w` maps an array
 above the flow's 4,096-bit limit to ASAP7 register-file macros (32 x 46,
 64 x 64 or 128 x 64, by depth), and keeps smaller arrays as flops. At this
 size only the reorder RAM of `slx_cpl` (32 x 129 bits) is mapped, to three
 32 x 46 macros. Simulation and lint never set the define. The macro models
-for simulation are in `dv/macro/`. `make pnr` ends with one XGCD job on the
-synthesized `slx_top` at W = 128 in Icarus, started from X
-(`dv/gate/tb_slx_gate.sv`).
+for simulation are in `dv/macro/`.
+
+`make pnr` ends with the synthesized `slx_top` at W = 128 in Icarus
+(`dv/gate/tb_slx_gate.sv`). The first run starts every flop at X and checks
+that every control output is known through reset, the clearing sweep and the
+configuration writes. Two more runs give each flop without reset a random
+power-up value (`dv/gate/slx_gate_flop.v`) and run one XGCD job, whose record
+and result are checked against the reference model. The job is not run from
+X, because abc builds some late selects from XOR gates, and in simulation
+these pass on the X of an input that is not selected. For example, the
+Bezout variable y in the core stays X through its init select, so the
+control outputs turn X about 50 cycles after the doorbell.
 
 ## Measured results
 
