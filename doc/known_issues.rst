@@ -159,8 +159,10 @@ path at 1,186 ps (slack +467 ps). From that run these points remain open:
   have not been timed at W = 1,024.
 
 The layout flow synthesizes each unit itself. Its cell counts, at the sizes
-of ``make pnr``, are below. All but ``slx_key`` were taken on the RTL before
-the key unit and the debug window were merged.
+of ``make pnr``, are below. ``slx_key``, ``slx_dma`` and the units of
+``slx_core`` were taken on the current RTL, the others on the RTL before the
+key unit and the debug window were merged. Every unit is below 40,000
+cells, so none is split further.
 
 =============  ===============  ========
 Unit           Size             Cells
@@ -171,40 +173,76 @@ Unit           Size             Cells
 ``slx_stage``  W = 128          13,300
 ``slx_ring``   W = 128          22,270
 ``slx_cpl``    W = 128          35,418 and three 32 x 46 register files
-``slx_core``   W = 64           74,156
+``slx_dbg``    W = 64           1,476
+``slx_ctl``    W = 64           1,763
+``slx_seq``    W = 64           6,794
+``slx_cpa``    W = 64           15,695
+``slx_chk``    W = 64           29,025
+``slx_red``    W = 64           36,126
 =============  ===============  ========
 
-``make pnr`` runs the units in the order of this table. Each run reads the
-flow's reports with ``scripts/pnr_check.py``, which fails on a missing
-figure, an unrouted design, a router DRC violation or a negative setup or
-hold slack at either corner. These checks fail or have not run:
+A unit is laid out with ``scripts/pnr.sh UNIT``, which reads the flow's
+reports with ``scripts/pnr_check.py``. The check fails on a missing figure,
+an unrouted design, a router DRC violation or a negative setup or hold
+slack at either corner. The unit constraints differ from a chip boundary in
+three ways:
 
-- ``check:pnr_slx_core``: ``slx_core`` at W = 64 is still 74,156 cells, past
-  the 40,000 cells for a unit and past the 60,000 cells that fill 18 GB, so
-  it cannot be placed and routed on our machines. W = 64 is the smallest
-  build width. The next step is to lay out its own units (``slx_red``,
-  ``slx_ctl``, ``slx_cpa``, ``slx_chk``, ``slx_seq``) one at a time.
-- ``check:pnr_slx_regs``: the run was stopped after 80 minutes of detailed
-  routing, in its second pass with 4,104 violations open, so no final figure
-  exists.
-  After global routing the worst setup slack at WC was -5.7 ps (total
-  -7.4 ps) on the recovery path from ``rst_ni``, and hold was repaired. The
-  flow met hold on ``rst_ni`` (20 ps minimum input delay) with a chain of
-  about 280 ps of buffers, which then left the reset tree short of setup
-  time with the 522 ps maximum input delay.
-- The layout of ``slx_key``, ``slx_dma``, ``slx_stage``, ``slx_ring`` and
-  ``slx_cpl`` has not been run. Only its synthesis step ran, which in ``slx_cpl`` maps the
-  reorder RAM to three register-file macros within the memory limit.
-- ``check:gate_top_w128``: in Icarus, from X, every control output of the
-  synthesized ``slx_top`` (the netlist above, without the key unit) is known through reset, STATUS.ready reads 1 about
-  20 cycles after reset and the configuration writes answer OKAY. About 50 cycles
-  after the doorbell, ``m_axi_awvalid_o`` and then ``m_axi_wvalid_o`` turn X.
-  ``m_axi_awvalid_o`` comes from a reset flop in ``slx_dma_wr``, loaded from
-  the ``busy_q`` flag of its burst splitter, which takes ``req_valid_i``. So
-  an X reaches the write request valid from state that is not reset, in
-  ``slx_cpl`` or in the DMA write queue. The source has not been found. The
-  netlist simulates at under one cycle per second, so the job has not been
-  run to its end.
+- Input delays are taken from the clock pin of a flop inside the unit
+  (``-reference_pin``), because the partner flop sits on the same clock
+  tree. Taken from the clock port, the 20 ps minimum left every input 80 to
+  150 ps short of hold once the clock tree was built.
+- The unit reset has a minimum input delay of 100 ps, a clock-to-q and four
+  buffers of the top-level reset tree. With 20 ps, hold repair put about
+  280 ps of buffers on the reset of ``slx_regs``, and its recovery check
+  then failed by 5.7 ps.
+- Hold is repaired to a margin of 5 ps, and hold repair may add buffers up
+  to 60% of the instances (``syn/repair.tcl``). Without the margin,
+  ``slx_key`` lost 1.8 ps of hold slack in detailed routing. ``slx_dma``
+  needs about 2,000 hold buffers, most of them on inputs that go straight
+  into FIFO storage.
+
+This run completed, with ``scripts/pnr.sh slx_key`` as the step of
+``make pnr`` for the unit.
+
+============  ========  =========  ========  =======  ==========  ======
+Unit          Size      Instances  Setup WC  Hold BC  Router DRC  Routed
+============  ========  =========  ========  =======  ==========  ======
+``slx_key``   one core      6,853     +46.0     +2.3           0  yes
+============  ========  =========  ========  =======  ==========  ======
+
+Slacks are in picoseconds, and the instances include the tap, fill and hold
+buffer cells. The setup slack at BC (+360.5 ps) and the hold slack at WC
+(+43.0 ps) were also positive.
+
+These checks fail or have not run:
+
+- ``check:pnr_slx_dma``: the run was stopped for time in detailed routing,
+  at the start of its first repair pass with 1,678 violations open. After
+  global routing the setup slack at WC was +190.4 ps and hold held its 5 ps
+  margin.
+- ``check:pnr_slx_regs``, ``check:pnr_slx_stage``, ``check:pnr_slx_ring``
+  and ``check:pnr_slx_cpl`` have not run on these constraints. An earlier
+  ``slx_regs`` run, with the reset minimum at 20 ps, was stopped after 80
+  minutes of detailed routing with 4,104 violations open.
+- ``check:pnr_slx_core``: ``make pnr`` still names ``slx_core``, which at
+  W = 64 is 74,156 cells, past the 60,000 cells that fill 18 GB, so it
+  cannot be laid out on our machines. Its units are set up in
+  ``syn/config.mk`` at W = 64 and are each below 40,000 cells, but
+  ``check:pnr_slx_dbg``, ``check:pnr_slx_ctl``, ``check:pnr_slx_seq``,
+  ``check:pnr_slx_cpa``, ``check:pnr_slx_chk`` and ``check:pnr_slx_red``
+  have not run.
+
+``make pnr`` ends with the gate-level run of ``slx_top`` at W = 128 with one
+core (``scripts/gate.sh``), on the netlist that ``syn/synth.sh`` writes. From
+X, every control output is known through reset, the clearing sweep and the
+configuration writes. One XGCD job then passes from two random power-up
+states of the flops without reset. It is not run from X, because the
+netlist passes on the X of inputs that are not selected. The Bezout
+variable y of the core keeps its X through the init select, although both
+power-up states give the right result, and the control outputs then turn X
+about 50 cycles after the doorbell. Traced back from ``m_axi_awvalid_o``,
+that X leads into the core and not to a flop without reset in ``slx_cpl``
+or the DMA.
 
 Weaknesses and open points
 --------------------------

@@ -9,9 +9,9 @@ module DFFHQx4_ASAP7_75t_R (
 
   integer bit_index;
 
-  // The stock model starts at X and keeps it, which is right for the reset
-  // check. A job run sets +power_up_random=N (bit N of $random), because abc
-  // builds some selects from XORs, and these pass an X from a deselected input.
+  // The stock model starts at X, which the reset check needs. A job run sets
+  // +power_up_random=N (bit N of $random), because the netlist passes on the
+  // X of a select input that is not chosen.
   initial begin
     if ($value$plusargs("power_up_random=%d", bit_index)) Q = $random >> bit_index;
   end
