@@ -201,18 +201,19 @@ three ways:
   needs about 2,000 hold buffers, most of them on inputs that go straight
   into FIFO storage.
 
-This run completed, with ``scripts/pnr.sh slx_key`` as the step of
+These runs completed, each with ``scripts/pnr.sh UNIT`` as the step of
 ``make pnr`` for the unit.
 
 ============  ========  =========  ========  =======  ==========  ======
 Unit          Size      Instances  Setup WC  Hold BC  Router DRC  Routed
 ============  ========  =========  ========  =======  ==========  ======
 ``slx_key``   one core      6,853     +46.0     +2.3           0  yes
+``slx_ctl``   W = 64        5,027     +41.2     +2.7           0  yes
 ============  ========  =========  ========  =======  ==========  ======
 
 Slacks are in picoseconds, and the instances include the tap, fill and hold
-buffer cells. The setup slack at BC (+360.5 ps) and the hold slack at WC
-(+43.0 ps) were also positive.
+buffer cells. The setup slack at BC (+360.5 and +470.6 ps) and the hold
+slack at WC (+43.0 and +33.4 ps) were also positive.
 
 These checks fail or have not run:
 
@@ -227,10 +228,10 @@ These checks fail or have not run:
 - ``check:pnr_slx_core``: ``make pnr`` still names ``slx_core``, which at
   W = 64 is 74,156 cells, past the 60,000 cells that fill 18 GB, so it
   cannot be laid out on our machines. Its units are set up in
-  ``syn/config.mk`` at W = 64 and are each below 40,000 cells, but
-  ``check:pnr_slx_dbg``, ``check:pnr_slx_ctl``, ``check:pnr_slx_seq``,
-  ``check:pnr_slx_cpa``, ``check:pnr_slx_chk`` and ``check:pnr_slx_red``
-  have not run.
+  ``syn/config.mk`` at W = 64 and are each below 40,000 cells, and
+  only ``slx_ctl`` has been laid out. ``check:pnr_slx_dbg``,
+  ``check:pnr_slx_seq``, ``check:pnr_slx_cpa``, ``check:pnr_slx_chk`` and
+  ``check:pnr_slx_red`` have not run.
 
 ``make pnr`` ends with the gate-level run of ``slx_top`` at W = 128 with one
 core (``scripts/gate.sh``), on the netlist that ``syn/synth.sh`` writes. From
