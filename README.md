@@ -110,16 +110,24 @@ W = 128, one core and eight contexts.
 | Unit | Size in `make pnr` |
 |---|---|
 | `slx_regs`, `slx_ring`, `slx_dma`, `slx_stage`, `slx_cpl`, `slx_key` | W = 128, one core, eight contexts |
-| `slx_core` | W = 64, eight contexts, because at W = 128 it is far past 40,000 cells (74,156 cells even at W = 64) |
+| `slx_seq`, `slx_ctl`, `slx_red`, `slx_dbg`, `slx_cpa`, `slx_chk` | W = 64, one at a time, because `slx_core` is far past 40,000 cells at W = 128 (74,156 cells even at W = 64) |
 
 Only the flow defines `SLX_RAM_MACRO`. With it, `slx_ram_1r1w` maps an array
 above the flow's 4,096-bit limit to ASAP7 register-file macros (32 x 46,
 64 x 64 or 128 x 64, by depth), and keeps smaller arrays as flops. At this
 size only the reorder RAM of `slx_cpl` (32 x 129 bits) is mapped, to three
 32 x 46 macros. Simulation and lint never set the define. The macro models
-for simulation are in `dv/macro/`. `make pnr` ends with one XGCD job on the
-synthesized `slx_top` at W = 128 in Icarus, started from X
-(`dv/gate/tb_slx_gate.sv`).
+for simulation are in `dv/macro/`.
+
+`make pnr` ends with the synthesized `slx_top` at W = 128 in Icarus
+(`dv/gate/tb_slx_gate.sv`). The first run starts every flop at X and checks
+that every control output is known through reset, the clearing sweep and the
+configuration writes. Two more runs give each flop without reset a random
+power-up value (`dv/gate/slx_gate_flop.v`) and run one XGCD job, whose record
+and result are checked against the reference model. The job is not run from
+X, because the netlist passes on the X of inputs that are not selected. For
+example, the Bezout variable y in the core stays X through its init select,
+so the control outputs turn X about 50 cycles after the doorbell.
 
 ## Measured results
 
@@ -138,10 +146,10 @@ and no result backpressure.
 | Model fast-mode mean at w = 1,024 (model figure) | at most 1.3*w | 1.102*w | `make nct` |
 | Iteration path at W = 1,024, `slx_red_bezout` and `slx_red` timed alone, slow corner, before placement | slack at least 0 at 1,739 ps | +992.2 ps from the select copies, +1,007.1 ps state to state (Bezout), +1,057.7 ps (a and b) | `make synth` |
 | `slx_ctl` control path at W = 1,024 timed alone, low-bit flops of `slx_red` to the select copies | slack at least 0 at 1,739 ps | +459.9 ps | `make synth` |
-| Worst setup slack, `slx_top` W = 128 one core (246,160 cells), slow corner, before placement | at least 0 | not met before the two `slx_chk` path fixes: -262.7 ps at 6 endpoints, see the known issues | `make synth` |
+| Worst setup slack, `slx_top` W = 128 one core (245,839 cells), slow corner, before placement | at least 0 | +183.1 ps, no failing endpoint (before the two `slx_chk` path fixes: -262.7 ps at 6 endpoints) | `make synth` |
 | Worst setup slack after the fixes, `slx_core` W = 128 with the Bezout variables as black boxes (64,602 cells), slow corner, before placement | at least 0 | +179.6 ps, no failing endpoint | `make synth` |
-| Layout, every unit at its `make pnr` size: routed, no router DRC, setup slack at WC and hold slack at BC | all routed, 0 violations, at least 0 | not met: `slx_core` is 74,156 cells at W = 64, `slx_regs` stopped in detailed routing, the other units not run (see the known issues) | `make pnr` |
-| Gate-level `slx_top` W = 128 from X (RTL before the key unit): control outputs known, one XGCD job | known, job passes | not met: known through reset, then `m_axi_awvalid_o` X about 50 cycles after the doorbell | `make pnr` |
+| Layout, every unit at its `make pnr` size: routed, no router DRC, setup slack at WC and hold slack at BC | all routed, 0 violations, at least 0 | not met. `slx_key` and `slx_ctl` (W = 64) are routed with no violation, +46.0 and +41.2 ps setup slack at WC and +2.3 and +2.7 ps hold slack at BC. `slx_dma` was stopped in detailed routing, and the other units have not run (see the known issues) | `make pnr` |
+| Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` |
 | Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 100.00% (663 of 663) | `make faults` |
 | Same at W = 64 | at least 99% | 99.38% (319 of 321) | `make faults` |
 | Line and branch coverage of `rtl/`, every unit and core test, top-level tests of the W = 64 and 256 two-core builds | at least 90% | 98.4% of lines, 96.8% of branches | `make coverage` |
