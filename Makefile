@@ -152,7 +152,7 @@ nct:
 
 # The flow runs unit by unit, smallest first, at the sizes syn/config.mk sets,
 # then the synthesized slx_top runs one job in Icarus.
-PNR_UNITS := slx_key slx_dma slx_regs slx_stage slx_ring slx_cpl slx_core
+PNR_UNITS := slx_key slx_dma slx_regs slx_stage slx_ring slx_cpl slx_dbg slx_ctl slx_seq slx_cpa slx_chk slx_red
 
 pnr: results-clear
 	@for unit in $(PNR_UNITS); do $(RUN) pnr_$$unit scripts/pnr.sh $$unit; done
