@@ -43,6 +43,16 @@ No miss leaves a wrong result value or status. The misses that are left:
 Upsets of delta and of the zero flag give a different iteration count or a
 different but valid Bezout pair, as the architecture expected.
 
+The figures above were taken before the debug readout, the update-aligned
+zero flag of ``slx_ctl``, the registered power residue of ``slx_seq`` and the
+registered inverse-check terms of ``slx_chk`` were added. Their flops are now
+in the upset table, but ``make faults`` has not been rerun, because its own
+check stops it: Yosys counts 6,513 core flops at W = 64 and the table holds
+6,385. Every register that Yosys names in the core is in the table with its
+width, so the 128 extra flops come from the way Yosys maps the CPA word
+buffer (eight 64-bit words with a zeroing write on pop). We have not
+resolved it.
+
 The campaign covers the core's flops only. The result RAM of ``slx_cpl`` and
 its read path to the AXI write data and the key port come after the port
 fold and are not covered by the residue check.
