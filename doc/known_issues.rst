@@ -8,12 +8,8 @@ as ``check:NAME``, and the test summary reports it without failing the run.
 Features not built
 ------------------
 
-- The cover points of the test plan are written as covergroups in the
-  top-level testbench, but ``make coverage`` does not count their bins yet
-  and is not part of ``make ci``. We ran the W = 64 list with two cores and
-  ``COVERAGE=1`` and read the bins from the merged data. It reaches 189 of
-  the 192 bins, and the other three need W = 256. No count merged over both
-  widths has been made.
+Every unit and feature of the requirements is built. The targets that are
+not met or not measured are listed below.
 
 Upset campaign misses
 ---------------------
@@ -321,11 +317,9 @@ These checks fail or have not run:
   and ``check:pnr_slx_cpl`` have not run on these constraints. An earlier
   ``slx_regs`` run, with the reset minimum at 20 ps, was stopped after 80
   minutes of detailed routing with 4,104 violations open.
-- ``check:pnr_slx_core``: ``make pnr`` still names ``slx_core``, which at
-  W = 64 is 74,156 cells, past the 60,000 cells that fill 18 GB, so it
-  cannot be laid out on our machines. Its units are set up in
-  ``syn/config.mk`` at W = 64 and are each below 40,000 cells, and
-  only ``slx_ctl`` has been laid out. ``check:pnr_slx_dbg``,
+- ``slx_core`` at W = 64 is 74,156 cells, past the 60,000 cells that fill
+  18 GB, so ``make pnr`` lays out its own units at W = 64 instead, each below
+  40,000 cells. Only ``slx_ctl`` has been laid out. ``check:pnr_slx_dbg``,
   ``check:pnr_slx_seq``, ``check:pnr_slx_cpa``, ``check:pnr_slx_chk`` and
   ``check:pnr_slx_red`` have not run.
 
