@@ -53,21 +53,6 @@ The campaign covers the core's flops only. The result RAM of ``slx_cpl`` and
 its read path to the AXI write data and the key port come after the port
 fold and are not covered by the residue check.
 
-CI run time
------------
-
-``make ci`` must finish within 60 minutes on two cores. Without coverage it
-took 53 minutes on two cores (the README gives the split). Since then the
-tests in ``make ci`` are built and run with coverage on, and that run has not
-been timed on two cores.
-
-``make ci`` now builds every test with coverage, which adds to this time.
-On two shared cores the W = 16 core testbench took 256 s with coverage
-against 206 s without, build and runs together, and the W = 64 one-core
-top-level testbench took 327 s with coverage against 235 s and 327 s in two
-runs without. The spread between the two plain runs shows how much the
-other work on those cores moves these times.
-
 Failing checks
 --------------
 

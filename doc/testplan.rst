@@ -405,28 +405,23 @@ covergroup.
 Results
 ~~~~~~~
 
-We ran ``make coverage`` pinned to two cores that another job shared
-(``JOBS=2``). Its unit and core tests ran in full, 120 runs in 40 minutes
-with their builds. We then stopped it and ran the top-level tests of two
-builds alone, W = 64 and W = 256 with two cores and eight contexts
-(``COVERAGE=1 scripts/top_tests.sh c2_w64 c2_w256``, 47 runs in 10 minutes),
-followed by the check. The top-level builds with one core, one or sixteen
-contexts and W = 512 to 2,048 were not run with coverage. Every run passed,
-and the check passed with these figures:
+``make ci`` ran every unit, core and top-level test of ``make test`` with
+coverage on, on a clean clone pinned to two cores, and the check passed with
+these figures:
 
 =================================  ===================  ======
 Points                             Covered              Target
 =================================  ===================  ======
-Lines of ``rtl/``                  1,379 of 1,402       90%
+Lines of ``rtl/``                  1,395 of 1,418       90%
                                    (98.4%)
-Branches of ``rtl/``               960 of 992 (96.8%)   90%
-Covergroup bins and RTL cover      285 of 285, and 2    all
+Branches of ``rtl/``               969 of 998 (97.1%)   90%
+Covergroup bins and RTL cover      479 of 479, and 2    all
 properties                         excluded
 =================================  ===================  ======
 
-The data holds 277 bins of 18 covergroups and 10 cover properties. Most
-missed branches are in ``slx_ctl``, ``slx_seq`` and ``slx_cpl``, and most
-missed lines in ``slx_chk`` and ``slx_seq``.
+The 52 missed lines and branches are listed in ``build/coverage/missed.txt``
+after the run. Most of them are in ``slx_ctl`` (20), ``slx_seq`` (12) and
+``slx_chk`` (8).
 
 Proofs
 ------

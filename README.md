@@ -75,15 +75,14 @@ that `doc/known_issues.rst` names is reported there and does not fail the
 run. It needs Verilator 5, slang, Yosys with read_slang, Python 3.11 and GNU
 make.
 
-`make ci` must finish within 60 minutes on two cores. On a clean clone,
-pinned to two cores of an 8-core machine whose other six cores were running
-other builds (`taskset -c 0,1 make ci JOBS=2`, empty HOME), it took 53
-minutes (3,182 s). Lint took under a minute, the model and unit tests 4
-minutes, the core vector runs 11, the top-level tests 22 (19 of them for the
-nine testbench builds), elaboration 1, the quick proofs 1.5 and the 38
-mutant rows 13. That run was taken before `make ci` ran the tests with
-coverage on, and `make ci` with coverage has not yet been timed on two
-cores. `JOBS` defaults to the number of cores that `nproc` reports.
+`make ci` must finish within 60 minutes on two cores. `.ci/run` on a clean
+clone with an empty HOME, pinned to two cores of an 8-core machine whose
+other cores ran a layout job (`taskset -c 0,1`, so `JOBS` is 2), took 52
+minutes (3,143 s) and passed 305 checks. Lint, the model and the unit tests
+took 5 minutes, the core vector runs 11, the top-level tests 23 (most of it
+the nine testbench builds), the coverage check and elaboration 1, the quick
+proofs 2 and the 38 mutant rows 11. `JOBS` defaults to the number of cores
+that `nproc` reports.
 
 | Target | What it runs |
 |---|---|
@@ -152,8 +151,8 @@ and no result backpressure.
 | Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` |
 | Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 100.00% (663 of 663) | `make faults` |
 | Same at W = 64 | at least 99% | 99.38% (319 of 321) | `make faults` |
-| Line and branch coverage of `rtl/`, every unit and core test, top-level tests of the W = 64 and 256 two-core builds | at least 90% | 98.4% of lines, 96.8% of branches | `make coverage` |
-| Covergroup bins of the unit and core testbenches and RTL cover properties | every bin hit or excluded | 285 of 285, 2 excluded | `make coverage` |
+| Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.4% of lines (1,395 of 1,418), 97.1% of branches (969 of 998) | `make ci` (`make coverage`) |
+| Covergroup bins of the unit, core and top-level testbenches and RTL cover properties | every bin hit or excluded | 479 of 479, 2 excluded with their reasons | `make ci` (`make coverage`) |
 
 The constant-time bound study (`make nct`) runs every pair exhaustively up to
 w = 8 in its quick form and to w = 12 in full, and an annealing search at 16
