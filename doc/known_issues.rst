@@ -287,11 +287,13 @@ Unit          Size      Instances  Setup WC  Hold BC  Router DRC  Routed
 ``slx_key``   one core      6,853     +46.0     +2.3           0  yes
 ``slx_ctl``   W = 64        5,027     +41.2     +2.7           0  yes
 ``slx_dbg``   W = 64        5,438    +444.2     +2.9           0  yes
+``slx_seq``   W = 64       21,797    +118.2     +0.2           0  yes
 ============  ========  =========  ========  =======  ==========  ======
 
 Slacks are in picoseconds, and the instances include the tap, fill and hold
-buffer cells. The setup slack at BC (+360.5, +470.6 and +548.0 ps) and
-the hold slack at WC (+43.0, +33.4 and +37.2 ps) were also positive.
+buffer cells. The setup slack at BC (+360.5, +470.6, +548.0 and
++387.3 ps) and the hold slack at WC (+43.0, +33.4, +37.2 and +33.5 ps) were
+also positive.
 
 These checks fail or have not run:
 
@@ -305,8 +307,8 @@ These checks fail or have not run:
   minutes of detailed routing with 4,104 violations open.
 - ``slx_core`` at W = 64 is 74,156 cells, past the 60,000 cells that fill
   18 GB, so ``make pnr`` lays out its own units at W = 64 instead, each below
-  40,000 cells. Only ``slx_ctl`` and ``slx_dbg`` have been laid out.
-  ``check:pnr_slx_seq``, ``check:pnr_slx_cpa``, ``check:pnr_slx_chk`` and
+  40,000 cells. ``slx_ctl``, ``slx_dbg`` and ``slx_seq`` have been laid
+  out. ``check:pnr_slx_cpa``, ``check:pnr_slx_chk`` and
   ``check:pnr_slx_red`` have not run.
 
 ``make pnr`` ends with the gate-level run of ``slx_top`` at W = 128 with one
