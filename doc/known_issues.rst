@@ -45,9 +45,8 @@ registered inverse-check terms of ``slx_chk`` were added. Their flops are now
 in the upset table, but ``make faults`` has not been rerun, because its own
 check stops it: Yosys counts 6,513 core flops at W = 64 and the table holds
 6,385. Every register that Yosys names in the core is in the table with its
-width, so the 128 extra flops come from the way Yosys maps the CPA word
-buffer (eight 64-bit words with a zeroing write on pop). We have not
-resolved it.
+width, so the 128 extra flops are cells that Yosys adds without a register
+name of ours, most likely in mapping a memory. We have not found them.
 
 The campaign covers the core's flops only. The result RAM of ``slx_cpl`` and
 its read path to the AXI write data and the key port come after the port
