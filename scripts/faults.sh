@@ -25,8 +25,12 @@ if [ ! -x "$binary" ] || [ -n "$(find $sources rtl/common dv/faults/*.sv dv/faul
 fi
 
 # The register table must hold every flop of the core, as Yosys counts them.
+# opt_clean runs before the count because proc also gives a flop to every
+# variable declared inside an always_ff block (the word temporaries of
+# slx_dbg). They are written before they are read, so those flops have no
+# load and never reach a netlist.
 yosys -q -p "read_slang -D SYNTHESIS --top slx_core -G W=$width -I rtl/common $sources
-  hierarchy -top slx_core; proc; flatten; memory_collect; memory_map
+  hierarchy -top slx_core; proc; flatten; opt_clean; memory_collect; memory_map
   tee -q -o $dir/flops.txt stat -width" >"$dir/yosys.log" 2>&1 ||
   { tail -n 20 "$dir/yosys.log"; exit 1; }
 flops=$(awk '$2 ~ /dff/ { n = $2; sub(/.*_/, "", n); total += $1 * n } END { print total + 0 }' \
