@@ -14,39 +14,41 @@ not met or not measured are listed below.
 Upset campaign misses
 ---------------------
 
-``make faults`` (1,000 uniform points plus 225 named points, seed 1) meets
-the 99% target at both widths since the residues are also folded at the
-core's result write port:
+``make faults`` (1,000 uniform points plus 225 named points, seed 1) misses
+the 99% target at W = 64 and meets it at W = 1,024. Every core flop is in
+the upset table, including the debug readout, the update-aligned zero flag
+of ``slx_ctl``, the power residue of ``slx_seq`` and the inverse-check terms
+of ``slx_chk``.
 
 =========  =====================  ====================
 W          Uniform points         Named points
 =========  =====================  ====================
-64         99.38% (319 of 321)    92.05% (162 of 176)
-1,024      100.00% (663 of 663)   87.43% (153 of 175)
+64         98.97% (288 of 291)    92.05% (162 of 176)
+1,024      99.84% (617 of 618)    87.43% (153 of 175)
 =========  =====================  ====================
 
-No miss leaves a wrong result value or status. The misses that are left:
+No miss leaves a wrong gcd, inverse or status, and every Bezout pair that
+changed still satisfies the identity. The misses are:
 
-- W = 64, uniform: ``ctl.op_q`` bit 4 during ITER of a constant-time INV
-  (iteration count only), and ``seq.result_q.job`` bit 68 in the one cycle
-  of SQ_RESULT (``res_addr`` of the token). The token parity is checked only
-  before SQ_RESULT, so an upset of the held result token while the handoff
-  waits is not reported.
+- W = 64, uniform: three points on ``ctl.op_q`` during ITER. Bit 24 at
+  cycle 54 of a constant-time INV and bit 4 at cycle 71 of a fast INV
+  change the iteration count only. Bit 42 at cycle 43 of a fast XGCD gives
+  a different but valid Bezout pair and iteration count.
 - W = 64, named: 13 points on ``ctl.delta_q`` and one on ``red.zero_q``.
-- W = 1,024, named: 22 points on ``ctl.delta_q``. No uniform point is
-  missed.
+- W = 1,024, uniform: ``ctl.delta_q`` bit 5 at cycle 840 of a
+  constant-time XGCD (iteration count only).
+- W = 1,024, named: 22 points on ``ctl.delta_q``.
 
 Upsets of delta and of the zero flag give a different iteration count or a
-different but valid Bezout pair, as the architecture expected.
+different but valid Bezout pair, as the architecture expected. The one-hot
+op register of ``slx_ctl`` (``ctl.op_q``) is checked only by an assertion,
+so an upset that leaves the datapath valid is not reported either. At
+W = 64 these three points alone put the uniform share under the target.
 
-The figures above were taken before the debug readout, the update-aligned
-zero flag of ``slx_ctl``, the registered power residue of ``slx_seq`` and the
-registered inverse-check terms of ``slx_chk`` were added. Their flops are now
-in the upset table, but ``make faults`` has not been rerun, because its own
-check stops it: Yosys counts 6,513 core flops at W = 64 and the table holds
-6,385. Every register that Yosys names in the core is in the table with its
-width, so the 128 extra flops are cells that Yosys adds without a register
-name of ours, most likely in mapping a memory. We have not found them.
+An upset of the held result token in the one cycle of SQ_RESULT is not
+reported, because the token parity is checked only before SQ_RESULT. An
+earlier run at W = 64 hit it on ``seq.result_q.job`` bit 68 (``res_addr``
+of the token). No point of this run landed there.
 
 The campaign covers the core's flops only. The result RAM of ``slx_cpl`` and
 its read path to the AXI write data and the key port come after the port
@@ -340,8 +342,9 @@ Weaknesses and open points
   An upset of these flops in the cycle that the zero is reached changes
   the number of lag updates, which gives a different but valid Bezout pair
   that the checker does not report. The termination and zero-detect proofs
-  pass with them (``scripts/formal.sh termination zero``), but ``make
-  faults`` has not been rerun. The debug readout
+  pass with them (``scripts/formal.sh termination zero``). They are in the
+  upset table of ``make faults``, but no point of seed 1 landed on them at
+  either width. The debug readout
   (``slx_dbg``) alone at W = 1,024 synthesizes to 10,346 cells with a worst
   slack of +622 ps before placement (``syn/synth.sh slx_dbg rtl/common.f
   rtl/core.f W=1024``). The load it adds to the state flops has been timed

@@ -149,8 +149,8 @@ and no result backpressure.
 | Worst setup slack after the fixes, `slx_core` W = 128 with the Bezout variables as black boxes (64,602 cells), slow corner, before placement | at least 0 | +179.6 ps, no failing endpoint | `make synth` |
 | Layout, every unit at its `make pnr` size: routed, no router DRC, setup slack at WC and hold slack at BC | all routed, 0 violations, at least 0 | not met. `slx_key`, `slx_ctl`, `slx_dbg` and `slx_seq` (the last three at W = 64) are routed with no violation, +46.0, +41.2, +444.2 and +118.2 ps setup slack at WC and +2.3, +2.7, +2.9 and +0.2 ps hold slack at BC. `slx_dma` was stopped in detailed routing, and the other units have not run (see the known issues) | `make pnr` |
 | Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` |
-| Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 100.00% (663 of 663) | `make faults` |
-| Same at W = 64 | at least 99% | 99.38% (319 of 321) | `make faults` |
+| Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 99.84% (617 of 618) | `make faults` |
+| Same at W = 64 | at least 99% | not met. 98.97% (288 of 291), the three misses are on `ctl.op_q` (see the known issues) | `make faults` |
 | Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.4% of lines (1,395 of 1,418), 97.1% of branches (969 of 998) | `make ci` (`make coverage`) |
 | Covergroup bins of the unit, core and top-level testbenches and RTL cover properties | every bin hit or excluded | 479 of 479, 2 excluded with their reasons | `make ci` (`make coverage`) |
 
