@@ -61,7 +61,7 @@ module slx_ctl
     int modulus, low;
     modulus = 1 << s;
     low = int'(residue) & (modulus - 1);
-    return (low > modulus / 2) ? low - modulus : low;
+    return (low > (modulus >> 1)) ? low - modulus : low;
   endfunction
 
   // CONSTANTS OF THE JOB
