@@ -14,14 +14,14 @@ CORNERS = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests"
 COLUMNS = "op ct w A B status g sign_a mag_a sign_b mag_b inv iterations power swap"
 
 
-def read_corners(path):
-    cases = []
+def read_table(path, columns=None):
+    rows = []
     with open(path) as handle:
         for line in handle:
             fields = line.split("#", 1)[0].split()
             if fields:
-                cases.append(tuple(int(field, 16) for field in fields))
-    return cases
+                rows.append(tuple(int(field, 16) for field in fields[:columns]))
+    return rows
 
 
 def vector_line(opcode, ct, w, A, B, build_width):
@@ -150,7 +150,7 @@ def main():
                                      f"seed {arguments.seed}, {arguments.count} jobs", jobs))
 
     if "corners" in sets:
-        cases = read_corners(arguments.corners)
+        cases = read_table(arguments.corners)
         for width in sorted(set(widths) | {8}):
             jobs = [case for case in cases if arguments.min_width <= case[2] <= width]
             written.append(write_set(arguments.folder, f"corners_W{width}", width,

@@ -9,21 +9,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import debug_trace  # noqa: E402
 import slx_model as model  # noqa: E402
+from gen_vectors import CORNERS, read_table  # noqa: E402
 from slx_model import OP_INV, OP_XGCD, Status  # noqa: E402
-
-CORNERS = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases",
-                       "corners.txt")
-
-
-def read_corners(path=CORNERS):
-    cases = []
-    with open(path) as handle:
-        for line in handle:
-            line = line.split("#", 1)[0].split()
-            if line:
-                opcode, ct, w, A, B = (int(field, 16) for field in line)
-                cases.append((opcode, ct, w, A, B))
-    return cases
 
 
 # INDEPENDENT CHECKS
@@ -223,7 +210,7 @@ class Corners(unittest.TestCase):
         return outcome
 
     def test_corner_file(self):
-        cases = read_corners()
+        cases = read_table(CORNERS)
         self.assertGreater(len(cases), 50)
         for opcode, ct, w, A, B in cases:
             with self.subTest(opcode=opcode, ct=ct, w=w, A=A, B=B):

@@ -7,10 +7,10 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
+import gen_vectors  # noqa: E402
 import slx_model as model  # noqa: E402
+from gen_vectors import COLUMNS  # noqa: E402
 from slx_model import OP_INV, OP_XGCD, Status  # noqa: E402
-
-COLUMNS = "op ct w A B status g sign_a mag_a sign_b mag_b inv iterations power swap"
 
 
 # OPERANDS
@@ -41,10 +41,10 @@ def random_width(rng, build_width):
     return rng.randint(64, build_width)
 
 
-def random_jobs(rng, build_width, count, ct=None, opcode=None):
+def random_jobs(rng, build_width, count, ct=None, opcode=None, vary_width=True):
     jobs = []
     for _ in range(count):
-        w = random_width(rng, build_width)
+        w = random_width(rng, build_width) if vary_width else build_width
         A, B = random_pair(rng, w, even_b=rng.random() < 0.3)
         mode = rng.randint(0, 1) if ct is None else ct
         jobs.append((opcode or rng.choice(model.OPCODES), mode, w, A, B))
@@ -122,29 +122,31 @@ def set_finding4(rng, W):
     return [(OP_XGCD, 1, W, A, B)] + random_jobs(rng, W, 8, ct=0)
 
 
+def ct_corner_jobs(rng, w, pad, degenerate=True):
+    ones = (1 << w) - 1
+    A, B = random_pair(rng, w)
+    odd = rng.getrandbits(w) | 1 << (w - 1) | 1
+    common = random_operand(rng, w // 2) | 1
+    cases = [(A | 1, odd)]
+    if degenerate:
+        cases += [(odd, odd), (1, 1)]
+    cases += [(ones, ones - 2), (0, B)]
+    if degenerate:
+        cases.append((A, 0))
+    cases += [
+        (0, 0),
+        (common * 3 % (1 << w), common * 5 % (1 << w)),
+        (A << 1 & ones or 2, B << 3 & ones or 8),
+    ]
+    if pad > w:
+        cases.append((A | 1 << (pad - 1), B))
+    return [(opcode, 1, w, x, y) for opcode in model.OPCODES for x, y in cases]
+
+
 def set_ct_compare(rng, W):
     jobs = []
     for w in sorted({64, W}):
-        pad = buffer_bits(w)
-        ones = (1 << w) - 1
-        A, B = random_pair(rng, w)
-        odd = rng.getrandbits(w) | 1 << (w - 1) | 1
-        common = random_operand(rng, w // 2) | 1
-        cases = [
-            (A | 1, odd),
-            (odd, odd),
-            (1, 1),
-            (ones, ones - 2),
-            (0, B),
-            (A, 0),
-            (0, 0),
-            (common * 3 % (1 << w), common * 5 % (1 << w)),
-            (A << 1 & ones or 2, B << 3 & ones or 8),
-        ]
-        if pad > w:
-            cases.append((A | 1 << (pad - 1), B))
-        for opcode in model.OPCODES:
-            jobs += [(opcode, 1, w, x, y) for x, y in cases]
+        jobs += ct_corner_jobs(rng, w, buffer_bits(w))
     return jobs
 
 
@@ -157,12 +159,7 @@ PLAIN_JOBS = 8
 
 
 def jobs_at(rng, W, count, ct=None, opcode=None):
-    jobs = []
-    for _ in range(count):
-        A, B = random_pair(rng, W, even_b=rng.random() < 0.3)
-        mode = rng.randint(0, 1) if ct is None else ct
-        jobs.append((opcode or rng.choice(model.OPCODES), mode, W, A, B))
-    return jobs
+    return random_jobs(rng, W, count, ct, opcode, vary_width=False)
 
 
 def with_plain(rng, W, jobs):
@@ -194,23 +191,7 @@ def set_key_basic(rng, W):
 def set_key_ct(rng, W):
     jobs = []
     for w in sorted({W} | ({200} if W >= 256 else set())):
-        pad = 64 * ((w + 63) // 64)
-        ones = (1 << w) - 1
-        A, B = random_pair(rng, w)
-        odd = rng.getrandbits(w) | 1 << (w - 1) | 1
-        common = random_operand(rng, w // 2) | 1
-        cases = [
-            (A | 1, odd),
-            (ones, ones - 2),
-            (0, B),
-            (0, 0),
-            (common * 3 % (1 << w), common * 5 % (1 << w)),
-            (A << 1 & ones or 2, B << 3 & ones or 8),
-        ]
-        if pad > w:
-            cases.append((A | 1 << (pad - 1), B))
-        for opcode in model.OPCODES:
-            jobs += [(opcode, 1, w, x, y) for x, y in cases]
+        jobs += ct_corner_jobs(rng, w, 64 * ((w + 63) // 64), degenerate=False)
     return with_plain(rng, W, jobs)
 
 
@@ -249,13 +230,7 @@ def default_set(rng, W):
 
 
 def read_jobs(path):
-    jobs = []
-    with open(path) as handle:
-        for line in handle:
-            fields = line.split("#", 1)[0].split()
-            if fields:
-                jobs.append(tuple(int(field, 16) for field in fields[:5]))
-    return jobs
+    return gen_vectors.read_table(path, columns=5)
 
 
 # INDEPENDENT CHECKS
