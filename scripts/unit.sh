@@ -9,6 +9,10 @@ mkdir -p "$dir"
 files=$(ls dv/unit/$name/*.sv)
 top=$(basename "$(ls dv/unit/$name/tb_*.sv | head -n 1)" .sv)
 
+# Every testbench may import the shared package, which a caller can also name.
+common=dv/unit/common/tb_util_pkg.sv
+[[ " $* " == *" $common "* ]] && common=
+
 # With COVERAGE=1 the run writes build/coverage/dat/unit_NAME.dat.
 coverage=()
 run_coverage=()
@@ -21,5 +25,5 @@ fi
 
 verilator --binary --timing --assert -j "$(nproc)" -Wno-fatal -Wno-lint -Wno-style \
   --x-assign unique --x-initial unique -O2 -CFLAGS -O1 \
-  -f rtl/top.f -Idv/unit/$name --top-module "$top" -Mdir "$dir" "${coverage[@]}" "$@" $files >/dev/null
+  -f rtl/top.f -Idv/unit/$name --top-module "$top" -Mdir "$dir" "${coverage[@]}" $common "$@" $files >/dev/null
 "$dir/V$top" +verilator+rand+reset+2 +verilator+seed+7 "${run_coverage[@]}"

@@ -18,6 +18,14 @@ package tb_util_pkg;
     return rng_state * 64'h2545_F491_4F6C_DD1D;
   endfunction
 
+  // xorshift32 on a state the caller keeps
+  function automatic int unsigned xorshift32(ref int unsigned state);
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+
   function automatic int unsigned range(input int unsigned low, input int unsigned high);
     return low + int'(rand64() % longint'(high - low + 1));
   endfunction
