@@ -40,10 +40,8 @@ module ring_mem
   int unsigned rng;
 
   function automatic int unsigned random_below(int unsigned bound);
-    rng = rng ^ (rng << 13);
-    rng = rng ^ (rng >> 17);
-    rng = rng ^ (rng << 5);
-    return (bound == 0) ? 0 : rng % bound;
+    int unsigned value = tb_util_pkg::xorshift32(rng);
+    return (bound == 0) ? 0 : value % bound;
   endfunction
 
   function automatic int unsigned random_range(int unsigned low, int unsigned high);

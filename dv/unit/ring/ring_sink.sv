@@ -57,10 +57,8 @@ module ring_sink
   int unsigned record_error_ctx = 0;
 
   function automatic int unsigned random_below(int unsigned bound);
-    rng = rng ^ (rng << 13);
-    rng = rng ^ (rng >> 17);
-    rng = rng ^ (rng << 5);
-    return (bound == 0) ? 0 : rng % bound;
+    int unsigned value = tb_util_pkg::xorshift32(rng);
+    return (bound == 0) ? 0 : value % bound;
   endfunction
 
   function automatic void finish(slx_job_t job);

@@ -216,10 +216,8 @@ module tb_slx_ring
   int unsigned rng = 32'hC0FF_EE00 ^ Seed;
 
   function automatic int unsigned random_below(int unsigned bound);
-    rng = rng ^ (rng << 13);
-    rng = rng ^ (rng >> 17);
-    rng = rng ^ (rng << 5);
-    return (bound == 0) ? 0 : rng % bound;
+    int unsigned value = tb_util_pkg::xorshift32(rng);
+    return (bound == 0) ? 0 : value % bound;
   endfunction
 
   function automatic longint unsigned random64();
