@@ -87,12 +87,9 @@ module tb_slx_fifo;
       reset_cycles = 0;
     end
 
-    // xorshift32, one stream per FIFO
+    // one random stream per FIFO
     function automatic int unsigned next_random();
-      state ^= state << 13;
-      state ^= state >> 17;
-      state ^= state << 5;
-      return state;
+      return tb_util_pkg::xorshift32(state);
     endfunction
 
     function automatic void fail(input string what);
