@@ -135,17 +135,9 @@ module tb_slx_key;
   );
 
   // RESULT COUNTS
-  int passed = 0;
-  int failed = 0;
-
-  function automatic void check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 30) $display("FAIL at %0t: %s", $time, what);
-    end
-  endfunction
+  import tb_util_pkg::passed;
+  import tb_util_pkg::failed;
+  import tb_util_pkg::check;
 
   function automatic bit chance(input int percent);
     return $urandom_range(99) < percent;
