@@ -576,6 +576,16 @@ module tb_slx_core
   endfunction
 
   // ZEROIZATION
+  // Macros name the registers of one Bezout variable or CPA lane, because a
+  // function cannot take an instance.
+  `define BEZOUT_HOLDS_DATA(index) \
+    (u_core.u_red.gen_bezout[index].u_var.sum_q != '0 || \
+     u_core.u_red.gen_bezout[index].u_var.carry_q != '0)
+  `define LANE_HOLDS_DATA(lane) \
+    (lane.saved_q != '0 || lane.pair_sum_q != '0 || lane.pair_carry_q != '0 || \
+     lane.low0_q != '0 || lane.low1_q != '0 || lane.high0_q != '0 || lane.high1_q != '0 || \
+     lane.carry_q || lane.word_q != '0 || lane.cin0_q || lane.cin1_q)
+
   // Lists the core registers that still hold data when a secret job's
   // result is first offered.
   function automatic string zeroize_problems();
@@ -583,18 +593,10 @@ module tb_slx_core
     if (u_core.u_red.a0_q != '0 || u_core.u_red.b0_q != '0) found = {found, " a0/b0"};
     if (u_core.u_red.a3_q != '0 || u_core.u_red.b3_q != '0) found = {found, " 3a0/3b0"};
     if (u_core.u_red.ab_sum_q != '0 || u_core.u_red.ab_carry_q != '0) found = {found, " a/b"};
-    if (u_core.u_red.gen_bezout[0].u_var.sum_q != '0 ||
-        u_core.u_red.gen_bezout[0].u_var.carry_q != '0)
-      found = {found, " u"};
-    if (u_core.u_red.gen_bezout[1].u_var.sum_q != '0 ||
-        u_core.u_red.gen_bezout[1].u_var.carry_q != '0)
-      found = {found, " y"};
-    if (u_core.u_red.gen_bezout[2].u_var.sum_q != '0 ||
-        u_core.u_red.gen_bezout[2].u_var.carry_q != '0)
-      found = {found, " m"};
-    if (u_core.u_red.gen_bezout[3].u_var.sum_q != '0 ||
-        u_core.u_red.gen_bezout[3].u_var.carry_q != '0)
-      found = {found, " n"};
+    if (`BEZOUT_HOLDS_DATA(0)) found = {found, " u"};
+    if (`BEZOUT_HOLDS_DATA(1)) found = {found, " y"};
+    if (`BEZOUT_HOLDS_DATA(2)) found = {found, " m"};
+    if (`BEZOUT_HOLDS_DATA(3)) found = {found, " n"};
     if (u_core.u_red.zero_q != '0) found = {found, " zero flags"};
     if (u_core.u_ctl.delta_q != '0 || u_core.u_ctl.zero_seen_q) found = {found, " delta"};
     if (u_core.u_ctl.kb0_q != '0 || u_core.u_ctl.neg_vb0_q != '0) found = {found, " k tables"};
@@ -613,20 +615,8 @@ module tb_slx_core
       found = {found, $sformatf(" buffer[%0d]", e)};
       break;
     end
-    if (u_core.u_cpa.u_lane_a.saved_q != '0 || u_core.u_cpa.u_lane_a.pair_sum_q != '0 ||
-        u_core.u_cpa.u_lane_a.pair_carry_q != '0 || u_core.u_cpa.u_lane_a.low0_q != '0 ||
-        u_core.u_cpa.u_lane_a.low1_q != '0 || u_core.u_cpa.u_lane_a.high0_q != '0 ||
-        u_core.u_cpa.u_lane_a.high1_q != '0 || u_core.u_cpa.u_lane_a.carry_q ||
-        u_core.u_cpa.u_lane_a.word_q != '0 || u_core.u_cpa.u_lane_a.cin0_q ||
-        u_core.u_cpa.u_lane_a.cin1_q)
-      found = {found, " lane A"};
-    if (u_core.u_cpa.u_lane_b.saved_q != '0 || u_core.u_cpa.u_lane_b.pair_sum_q != '0 ||
-        u_core.u_cpa.u_lane_b.pair_carry_q != '0 || u_core.u_cpa.u_lane_b.low0_q != '0 ||
-        u_core.u_cpa.u_lane_b.low1_q != '0 || u_core.u_cpa.u_lane_b.high0_q != '0 ||
-        u_core.u_cpa.u_lane_b.high1_q != '0 || u_core.u_cpa.u_lane_b.carry_q ||
-        u_core.u_cpa.u_lane_b.word_q != '0 || u_core.u_cpa.u_lane_b.cin0_q ||
-        u_core.u_cpa.u_lane_b.cin1_q)
-      found = {found, " lane B"};
+    if (`LANE_HOLDS_DATA(u_core.u_cpa.u_lane_a)) found = {found, " lane A"};
+    if (`LANE_HOLDS_DATA(u_core.u_cpa.u_lane_b)) found = {found, " lane B"};
     if (u_core.u_chk.res_sum_q != '0 || u_core.u_chk.res_carry_q != '0)
       found = {found, " residues"};
     if (u_core.u_chk.port_sum_q != '0 || u_core.u_chk.port_carry_q != '0 ||
@@ -653,6 +643,9 @@ module tb_slx_core
       found = {found, " counts"};
     return found;
   endfunction
+
+  `undef BEZOUT_HOLDS_DATA
+  `undef LANE_HOLDS_DATA
 
   // STAGE AND RESULT MODELS
   slx_core_case offered;
