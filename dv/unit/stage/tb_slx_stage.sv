@@ -115,17 +115,9 @@ module tb_slx_stage
   );
 
   // RESULT COUNTS
-  int passed = 0;
-  int failed = 0;
-
-  function automatic void check(input bit ok, input string what);
-    if (ok) begin
-      passed++;
-    end else begin
-      failed++;
-      if (failed <= 30) $display("FAIL at %0t: %s", $time, what);
-    end
-  endfunction
+  import tb_util_pkg::passed;
+  import tb_util_pkg::failed;
+  import tb_util_pkg::check;
 
   // EXACT STAGING
   function automatic int trailing_zeros(input image_t value);
