@@ -116,25 +116,11 @@ module tb_slx_red_loop
 
   task automatic run_job(input logic [W-1:0] x, input logic [W-1:0] y);
     int a, b;
-    @(negedge clk);
-    a0 = x;
-    b0 = y;
-    const_cmd = CONST_SHIFT;
-    cmd = CMD_HOLD;
-    @(negedge clk);
-    const_cmd = CONST_HOLD;
-    cmd = CMD_INIT;
-    @(negedge clk);
-    cmd = CMD_ITER;
-    repeat (RunCycles) @(negedge clk);
+    run_job_to_zero(x, y);
     a = pair_value(read_word[0], read_word[1]);
     b = pair_value(read_word[2], read_word[3]);
-    if ((a != 0 && b != 0) || (a < 0 ? -a : a) + (b < 0 ? -b : b) != int'(gcd(x, y))) begin
-      errors++;
-      if (errors < 10) $display("FAIL a0 %0d b0 %0d: a %0d b %0d, gcd %0d", x, y, a, b, gcd(x, y));
-    end
-    jobs++;
-    cmd = CMD_CLEAR;
+    end_job((a != 0 && b != 0) || (a < 0 ? -a : a) + (b < 0 ? -b : b) != int'(gcd(x, y)),
+            $sformatf("a0 %0d b0 %0d: a %0d b %0d, gcd %0d", x, y, a, b, gcd(x, y)));
   endtask
 
   // A run stays on hold after zero until the next load, also across a readout
@@ -153,12 +139,8 @@ module tb_slx_red_loop
     @(negedge clk);
     cmd = CMD_ITER;
     repeat (8) @(negedge clk);
-    if (bezout_values() != held) begin
-      errors++;
-      if (errors < 10) $display("FAIL a0 %0d b0 %0d: u y m n changed by iterations after zero", x, y);
-    end
-    jobs++;
-    cmd = CMD_CLEAR;
+    end_job(bezout_values() != held,
+            $sformatf("a0 %0d b0 %0d: u y m n changed by iterations after zero", x, y));
   endtask
 
   // A readout issued in the cycle that first shows a or b at zero hides the
@@ -167,16 +149,7 @@ module tb_slx_red_loop
   task automatic hold_after_early_read(input logic [W-1:0] x, input logic [W-1:0] y);
     logic [3:0][NB-1:0] held;
     int unsigned cycles;
-    @(negedge clk);
-    a0 = x;
-    b0 = y;
-    const_cmd = CONST_SHIFT;
-    cmd = CMD_HOLD;
-    @(negedge clk);
-    const_cmd = CONST_HOLD;
-    cmd = CMD_INIT;
-    @(negedge clk);
-    cmd = CMD_ITER;
+    start_job(x, y);
     @(negedge clk);
     cycles = 0;
     while (pair_value(read_word[0], read_word[1]) != 0 &&
@@ -190,15 +163,11 @@ module tb_slx_red_loop
     repeat (2) @(negedge clk);
     held = bezout_values();
     repeat (8) @(negedge clk);
-    if (cycles >= RunCycles || bezout_values() != held) begin
-      errors++;
-      if (errors < 10) $display("FAIL a0 %0d b0 %0d: u y m n changed after an early readout", x, y);
-    end
-    jobs++;
-    cmd = CMD_CLEAR;
+    end_job(cycles >= RunCycles || bezout_values() != held,
+            $sformatf("a0 %0d b0 %0d: u y m n changed after an early readout", x, y));
   endtask
 
-  task automatic run_job_to_zero(input logic [W-1:0] x, input logic [W-1:0] y);
+  task automatic start_job(input logic [W-1:0] x, input logic [W-1:0] y);
     @(negedge clk);
     a0 = x;
     b0 = y;
@@ -209,8 +178,21 @@ module tb_slx_red_loop
     cmd = CMD_INIT;
     @(negedge clk);
     cmd = CMD_ITER;
+  endtask
+
+  task automatic run_job_to_zero(input logic [W-1:0] x, input logic [W-1:0] y);
+    start_job(x, y);
     repeat (RunCycles) @(negedge clk);
   endtask
+
+  function automatic void end_job(input bit bad, input string message);
+    if (bad) begin
+      errors++;
+      if (errors < 10) $display("FAIL %s", message);
+    end
+    jobs++;
+    cmd = CMD_CLEAR;
+  endfunction
 
   initial begin
     errors = 0;
