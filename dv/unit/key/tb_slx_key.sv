@@ -533,9 +533,16 @@ module tb_slx_key;
   int seen_index[$];
   logic [63:0] seen_data[$];
 
+  int directed_requests[$];  // IDs taken on key_req
+  int directed_out[$];  // IDs of result words sent
+  int directed_fails[$];  // slots of fail_o pulses
+
   always @(posedge clk) begin
     if (rst_n && directed) begin
       if (dropped) directed_drops++;
+      if (key_req_valid && key_req_ready) directed_requests.push_back(int'(key_req_id));
+      if (key_out_valid && key_out_ready) directed_out.push_back(int'(key_out_id));
+      for (int s = 0; s < Slots; s++) if (fail[s/2][s%2]) directed_fails.push_back(s);
       for (int c = 0; c < NC; c++) begin
         if (word_valid[c] && word_ready[c]) begin
           seen_core.push_back(c);
@@ -586,6 +593,11 @@ module tb_slx_key;
     handle_a = 32'hA0A0_0001;
     handle_b = 32'hB0B0_0002;
     handle_c = 32'hC0C0_0003;
+    directed_drops = 0;
+    seen_core.delete();
+    seen_slot.delete();
+    seen_index.delete();
+    seen_data.delete();
     drive.req_want = '0;
     drive.req_slot = '0;
     drive.req_ctx = '0;
@@ -660,6 +672,150 @@ module tb_slx_key;
     $display("stale word case: IDs A %0d, B %0d, C %0d, D %0d", id_a, id_b, id_c, id_d);
   endtask
 
+  // DIRECTED CASE: WITHDRAWN REQUESTS
+  // A granted request waits on key_req with ready low until an abort or the
+  // timeout ends it. It must fall without a handshake, keep its ID until its
+  // status-only result has passed, and send nothing to the key manager.
+  task automatic directed_grant(input int core, input int slot, input int ctx,
+                                input logic [31:0] handle, input int words, output int id);
+    drive.req_want[core] = 1'b1;
+    drive.req_slot[core] = 1'(slot);
+    drive.req_ctx[core] = CtxBits'(ctx);
+    drive.req_handle[core] = handle;
+    drive.req_words[core] = KeyWordsBits'(words);
+    do @(negedge clk); while (!grant[core]);
+    id = int'(grant_id);
+    drive.req_want[core] = 1'b0;
+  endtask
+
+  // Waits for key_req to show the request, and returns the edge count until then.
+  task automatic await_request(input int id, input logic [31:0] handle, output int waited);
+    waited = 0;
+    while (!(key_req_valid && int'(key_req_id) == id) && waited < 20) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(key_req_valid && int'(key_req_id) == id && key_req_handle == handle, $sformatf(
+          "request with ID %0d not on key_req", id));
+  endtask
+
+  task automatic pass_result(input int id);
+    drive.res_valid = 1'b1;
+    drive.res_id = KeyIdBits'(id);
+    do @(negedge clk); while (!(res_valid && res_ready));
+    drive.res_valid = 1'b0;
+    repeat (5) @(negedge clk);
+  endtask
+
+  task automatic directed_withdrawn();
+    int id_w;
+    int id_x;
+    int id_y;
+    int id_z;
+    int waited;
+    int held;
+    logic [31:0] handle_w;
+    logic [31:0] handle_x;
+    logic [31:0] handle_y;
+    logic [31:0] handle_z;
+    handle_w = 32'hE0E0_0001;
+    handle_x = 32'hE1E1_0002;
+    handle_y = 32'hE2E2_0003;
+    handle_z = 32'hE3E3_0004;
+    drive.req_want = '0;
+    drive.req_slot = '0;
+    drive.req_ctx = '0;
+    drive.req_handle = '0;
+    drive.req_words = '0;
+    drive.word_ready = '1;
+    drive.key_req_ready = 1'b0;
+    drive.key_out_ready = 1'b1;
+    drive.key_in_valid = 1'b0;
+    drive.key_in_id = '0;
+    drive.key_in_data = '0;
+    drive.key_in_last = 1'b0;
+    drive.res_valid = 1'b0;
+    drive.res_id = '0;
+    @(negedge clk);
+    directed = 1;
+    abort <= '0;
+    repeat (5) @(negedge clk);
+
+    // W waits unaccepted, then its context is aborted
+    directed_grant(0, 0, 0, handle_w, 2, id_w);
+    await_request(id_w, handle_w, waited);
+    repeat (20) @(negedge clk);
+    check(key_req_valid && int'(key_req_id) == id_w, "W still waiting on key_req");
+    abort[0] <= 1'b1;
+    @(negedge clk);
+    abort[0] <= 1'b0;
+    held = 0;
+    while (key_req_valid && held < 8) begin
+      @(negedge clk);
+      held++;
+    end
+    check(!key_req_valid, $sformatf("W still on key_req %0d cycles after the abort", held));
+    repeat (5) @(negedge clk);
+
+    // X may not take the ID of W while W's result is owed
+    drive.key_req_ready = 1'b1;
+    directed_grant(1, 0, 1, handle_x, 1, id_x);
+    check(id_x != id_w, $sformatf(
+          "ID %0d of the withdrawn request issued again before its result", id_w));
+    do @(negedge clk); while (!(key_req_valid && key_req_ready && int'(key_req_id) == id_x));
+    directed_word(id_x, word_value(handle_x, 0), 1'b0);
+    directed_word(id_x, word_value(handle_x, 1), 1'b1);
+    repeat (5) @(negedge clk);
+
+    // the status-only result of W is discarded, X's result is sent
+    pass_result(id_w);
+    check(directed_out.size() == 0, $sformatf(
+          "%0d result words sent for the withdrawn request", directed_out.size()));
+    pass_result(id_x);
+    check(directed_out.size() == 1 && directed_out[0] == id_x, "one result word for X");
+
+    // Y times out before it is taken, and its ID is free again after its result
+    drive.key_req_ready = 1'b0;
+    directed_grant(0, 1, 2, handle_y, 3, id_y);
+    check(id_y == id_w, $sformatf("ID %0d issued, expected the freed ID %0d", id_y, id_w));
+    await_request(id_y, handle_y, waited);
+    held = 0;
+    while (key_req_valid && held < Timeout + 20) begin
+      @(negedge clk);
+      held++;
+    end
+    check(!key_req_valid && held >= Timeout && held <= Timeout + 4, $sformatf(
+          "Y left key_req after %0d cycles, timeout %0d", held, Timeout));
+    repeat (5) @(negedge clk);
+    check(directed_fails.size() == 1 && directed_fails[0] == 1, $sformatf(
+          "%0d fail pulses, expected one for slot 1 only", directed_fails.size()));
+    pass_result(id_y);
+    check(directed_out.size() == 1, "no result word for the request that timed out");
+
+    // Z gets the ID and is served as usual
+    drive.key_req_ready = 1'b1;
+    directed_grant(1, 1, 3, handle_z, 1, id_z);
+    check(id_z == id_y, $sformatf("ID %0d issued, expected the freed ID %0d", id_z, id_y));
+    do @(negedge clk); while (!(key_req_valid && key_req_ready && int'(key_req_id) == id_z));
+    directed_word(id_z, word_value(handle_z, 0), 1'b0);
+    directed_word(id_z, word_value(handle_z, 1), 1'b1);
+    repeat (5) @(negedge clk);
+    pass_result(id_z);
+
+    check(
+        directed_requests.size() == 2 && directed_requests[0] == id_x && directed_requests[1] == id_z,
+        $sformatf("%0d requests taken, expected X and Z only", directed_requests.size()));
+    check(directed_out.size() == 2 && directed_out[1] == id_z, "one result word for Z");
+    check(directed_fails.size() == 1, "no fail pulse after Y");
+    check(
+        seen_core.size() == 4 && seen_core[0] == 1 && seen_slot[0] == 0 && seen_core[2] == 1 &&
+            seen_slot[2] == 1,
+        $sformatf("%0d words forwarded, expected two for X and two for Z", seen_core.size()));
+    check(directed_drops == 0, $sformatf("%0d words dropped", directed_drops));
+    $display("withdrawn case: IDs W %0d, X %0d, Y %0d (timeout after %0d cycles), Z %0d", id_w,
+             id_x, id_y, held, id_z);
+  endtask
+
   // SEQUENCE
   // Aborts come in short pulses on one context. A stretch in which the key
   // manager takes few requests and sends no words makes requests time out.
@@ -715,6 +871,7 @@ module tb_slx_key;
     $display("packets %0d, discarded %0d, withdrawn requests %0d", packets_out, packets_discarded,
              withdrawn);
     repeat (30) @(posedge clk);
+    directed_withdrawn();
     directed_stale_word();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "TEST unit_key FAIL");
