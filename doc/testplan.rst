@@ -114,6 +114,8 @@ Stale key word on a reissued ID                    key_stale        timeout and 
 Halt against secret dispatch                       key_halt_race    halt offset swept over doorbell to key request
 Interrupt coalescing by count and timeout          irq              count 0 and 1, timeout 0, count first, timer first
 Interrupt flag, mask, W1C and error bit            irq              flag restarts the count, rejected job counts, mask, error
+IRQ_STATUS clear against a completion event        irq_race         response 20 cycles before to 3 after the clear, enabled
+                                                                    and masked, meeting offset from the irq_o delays
 Records of one context reordered across cores      reorder          long constant-time job, short jobs on the other core
 =================================================  ===============  ==========================================================
 
@@ -127,7 +129,7 @@ read error on the first or last of several beats and a key result with
 RANGE_ERROR. They need operands wider than one word and are left to
 ``read_errors`` and ``key_basic`` at W = 256.
 
-Two tests check orderings of the interface specification at the ports:
+Three tests check orderings of the interface specification at the ports:
 
 - In ``key_stale`` the key manager model puts a word with the ID of an ended
   request on the stream in the cycle that the request's result packet ends,
@@ -143,6 +145,20 @@ Two tests check orderings of the interface specification at the ports:
   With two or more cores, a secret job is then submitted while only core 0
   is halted. If another core takes it, a second halt of core 0 must be
   answered OKAY and DBG_STATUS of core 0 must still be answered.
+- In ``irq_race`` the completion bit of context 0 is set and enabled, and
+  the memory holds the write response of the next record of that context.
+  It releases the response at an offset of -20 to +3 cycles from the edge
+  that accepts an IRQ_STATUS write clearing the bit, one offset per run, and
+  at every third offset again with the bit masked. COAL_COUNT is 1. At an
+  offset of 0 or more the bit must read 1 after the write, and below -16 it
+  must read 0. irq_o must then equal the bit and the mask, it may fall only
+  after the clear is accepted (within 16 cycles when the bit ends clear), and
+  it may rise only 1 to 16 cycles after the response. The test also takes
+  the delay from the clear's acceptance to the fall of irq_o and from the
+  response to its rise. Each must be one fixed value, and their difference
+  gives the offset at which the clear and the event act in the same cycle,
+  since both reach irq_o through IRQ_STATUS. At that offset the bit must
+  stay set and irq_o must not fall.
 
 ``dv/top/tests.list`` holds one run per line as the test name, the build
 width and, for ``reorder``, the least number of cores. Every line runs with
@@ -286,14 +302,22 @@ never issued, aborts pulse on random contexts, and a stretch of refused
 requests makes requests time out before they are accepted. The testbench
 checks every routed word against its slot, that no ID is issued twice while
 in use, that exactly the accepted requests get their result packet, and
-that every word sent is either routed, dropped (counted by the
-``dropped_o`` pulses) or the word that failed its request. A directed case
-follows the random run. The first word of a request waits on ``key_in``
-behind a full intake while the request is aborted and its result packet
-frees the ID. The next request must get another ID, the waiting word must be
-dropped and counted, the new request must receive only its own words, and
-the freed ID must be issued again once the word is gone. ``unit_cpl``
-checks the length, data and status of every secret result packet.
+that every word sent is either routed, dropped (counted by the ``dropped_o``
+pulses) or the word that failed its request. Two directed cases follow the
+random run, because the random run withdraws a request only by chance of its
+seed. In the first, a granted request waits on ``key_req`` with ready low
+until its context is aborted, and a second one until KEY_TIMEOUT. Each must
+fall without a handshake, the first within 8 cycles of the abort and the
+second 3,000 to 3,004 cycles after it rose, and only the second pulses
+``fail_o``. Neither gets a result word, and a request issued while the first
+one's status-only result is owed must take another ID. Both IDs are issued
+again once their results have passed. In the second case, the first word of
+a request waits on ``key_in`` behind a full intake while the request is
+aborted and its result packet frees the ID. The next request must get
+another ID, the waiting word must be dropped and counted, the new request
+must receive only its own words, and the freed ID must be issued again once
+the word is gone. ``unit_cpl`` checks the length, data and status of every
+secret result packet.
 
 ``unit_ring`` runs ``slx_regs`` and ``slx_ring`` together against a memory
 model and a stand-in for the stages, cores and ``slx_cpl``. Two of its cases

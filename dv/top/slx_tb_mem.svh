@@ -51,6 +51,9 @@ class slx_tb_mem;
   int unsigned b_gap = 20;
   error_rule_t errors[$];
   slow_rule_t slow[$];
+  bit [63:0] b_hold_low;  // write responses in [low, high) wait for b_release
+  bit [63:0] b_hold_high;
+  longint unsigned b_release;
 
   // LOG
   slx_tb_access_t log[$];
@@ -141,6 +144,10 @@ class slx_tb_mem;
     foreach (aw_q[i]) if (aw_q[i].addr < low + count && low < aw_q[i].addr + 16 * aw_q[i].beats) return 1'b1;
     foreach (b_q[i]) if (b_q[i].addr < low + count && low < b_q[i].addr + 16 * b_q[i].beats) return 1'b1;
     return 1'b0;
+  endfunction
+
+  function bit b_held();
+    return b_q.size() != 0 && b_q[0].addr >= b_hold_low && b_q[0].addr < b_hold_high && slx_tb_cycle < b_release;
   endfunction
 
   function bit idle();
@@ -317,7 +324,7 @@ class slx_tb_mem;
     end
     vif.rvalid = r_driven;
 
-    if (!b_driven && b_q.size() != 0 && b_q[0].due <= slx_tb_cycle && !rng.chance(b_gap)) begin
+    if (!b_driven && b_q.size() != 0 && b_q[0].due <= slx_tb_cycle && !b_held() && !rng.chance(b_gap)) begin
       vif.bresp = b_q[0].resp;
       vif.bid   = '0;
       b_driven  = 1;

@@ -46,6 +46,7 @@ class slx_tb_tests;
       "debug_step", "debug_halt_resume", "debug_refused", "debug_secret", "debug_permission", "debug_reset":
       slx_tb_dbg_run(env, ctl, rng.next32(), name);
       "irq": test_irq();
+      "irq_race": test_irq_race();
       "reorder": test_reorder();
       default: slx_tb_error($sformatf("unknown test %s", name));
     endcase
@@ -1254,6 +1255,7 @@ class slx_tb_tests;
   endtask
 
   `include "slx_tb_irq.svh"
+  `include "slx_tb_irq_race.svh"
   `include "slx_tb_cfg.svh"
 
 endclass
