@@ -172,6 +172,14 @@ module slx_regs
     return (32'(log2) >= RingLog2Min) && (32'(log2) <= RingLog2Max);
   endfunction
 
+  // CONTEXT SELECT
+  localparam int unsigned CtxIdxBits = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
+
+  // An index past the build's contexts selects context 0.
+  function automatic logic [CtxIdxBits-1:0] ctx_index(input logic [CtxBits-1:0] index);
+    return (32'(index) < NUM_CTX) ? CtxIdxBits'(index) : '0;
+  endfunction
+
   // STATE
   logic active_q;  // low in reset and in the first cycle after it
   logic lock_q;
@@ -231,26 +239,27 @@ module slx_regs
   assign write_held = aw_held_q && w_held_q && !b_valid_q;
 
   // WRITE DECODE AND CHECKS
-  decoded_t                        wr;
-  slx_ctx_cfg_t                    wr_cfg;
-  slx_ctx_status_t                 wr_status;
-  logic            [IndexBits-1:0] wr_value;
-  logic            [IndexBits-1:0] wr_sq_mask;
-  logic            [IndexBits-1:0] wr_cq_mask;
-  logic            [IndexBits-1:0] fill_new;
-  logic            [IndexBits-1:0] fill_old;
-  logic            [IndexBits-1:0] used_new;
-  logic            [IndexBits-1:0] used_old;
-  logic                            doorbell_ok;
-  logic                            cq_head_ok;
-  logic                            ctx_ctrl_ok;
-  logic                            ctx_disabled;
-  logic                            sizes_valid;
-  logic                            new_enable;
-  logic                            new_abort;
-  logic            [          3:0] new_weight;
-  logic                            write_ok;  // accepted, answered OKAY
-  logic                            write_bad_pointer;
+  decoded_t                         wr;
+  logic            [CtxIdxBits-1:0] wr_ctx;
+  slx_ctx_cfg_t                     wr_cfg;
+  slx_ctx_status_t                  wr_status;
+  logic            [ IndexBits-1:0] wr_value;
+  logic            [ IndexBits-1:0] wr_sq_mask;
+  logic            [ IndexBits-1:0] wr_cq_mask;
+  logic            [ IndexBits-1:0] fill_new;
+  logic            [ IndexBits-1:0] fill_old;
+  logic            [ IndexBits-1:0] used_new;
+  logic            [ IndexBits-1:0] used_old;
+  logic                             doorbell_ok;
+  logic                             cq_head_ok;
+  logic                             ctx_ctrl_ok;
+  logic                             ctx_disabled;
+  logic                             sizes_valid;
+  logic                             new_enable;
+  logic                             new_abort;
+  logic            [           3:0] new_weight;
+  logic                             write_ok;  // accepted, answered OKAY
+  logic                             write_bad_pointer;
 
   assign wr = decode(aw_addr_q);
 
@@ -264,16 +273,9 @@ module slx_regs
   assign new_abort = w_data_q[1];
   assign new_weight = w_data_q[11:8];
 
-  always_comb begin
-    wr_cfg = cfg_q[0];
-    wr_status = status_i[0];
-    for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      if (wr.index == CtxBits'(c)) begin
-        wr_cfg = cfg_q[c];
-        wr_status = status_i[c];
-      end
-    end
-  end
+  assign wr_ctx = ctx_index(wr.index);
+  assign wr_cfg = cfg_q[wr_ctx];
+  assign wr_status = status_i[wr_ctx];
 
   assign ctx_disabled = wr_status.state == CTX_DISABLED;
   assign wr_sq_mask = index_mask(wr_cfg.sq_log2);
@@ -574,6 +576,7 @@ module slx_regs
   axi_resp_e                          r_resp_q;
   logic                               ar_take;
   decoded_t                           rd;
+  logic            [  CtxIdxBits-1:0] rd_ctx;
   slx_ctx_cfg_t                       rd_cfg;
   slx_ctx_status_t                    rd_status;
   logic            [            31:0] rd_busy;
@@ -586,15 +589,11 @@ module slx_regs
   assign ar_take = axil_req_i.ar_valid && axil_rsp_o.ar_ready;
   assign rd = decode(ar_addr_q);
 
+  assign rd_ctx = ctx_index(rd.index);
+  assign rd_cfg = cfg_q[rd_ctx];
+  assign rd_status = status_i[rd_ctx];
+
   always_comb begin
-    rd_cfg = cfg_q[0];
-    rd_status = status_i[0];
-    for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      if (rd.index == CtxBits'(c)) begin
-        rd_cfg = cfg_q[c];
-        rd_status = status_i[c];
-      end
-    end
     rd_busy = '0;
     for (int unsigned k = 0; k < NUM_CORES; k++) begin
       if (rd.index == CtxBits'(k)) rd_busy = busy_q[k];
