@@ -88,32 +88,19 @@ module slx_cpa
       modulus_a_q <= 1'b0;
       bit_shift_q <= '0;
       field_base_q <= '0;
-    end else if (start_i) begin
-      pass_q <= pass_i;
-      negate_q <= negate_i;
-      zero_data_q <= zero_data_i;
-      write_q <= write_i;
-      push_q <= push_i;
-      push_lane_b_q <= push_lane_b_i;
-      buffer_zero_q <= buffer_zero_i;
-      minus_a_q <= minus_a_i;
-      double_b_q <= double_b_i;
-      modulus_a_q <= modulus_a_i;
-      bit_shift_q <= (pass_i == PASS_SUM) ? bit_shift_i : 6'd0;
-      field_base_q <= RA'(field_i * FW);
-    end else if (clear_i) begin
-      pass_q <= PASS_PRE;
-      negate_q <= 1'b0;
-      zero_data_q <= 1'b0;
-      write_q <= 1'b0;
-      push_q <= 1'b0;
-      push_lane_b_q <= 1'b0;
-      buffer_zero_q <= 1'b0;
-      minus_a_q <= 1'b0;
-      double_b_q <= 1'b0;
-      modulus_a_q <= 1'b0;
-      bit_shift_q <= '0;
-      field_base_q <= '0;
+    end else if (start_i || clear_i) begin
+      pass_q <= start_i ? pass_i : PASS_PRE;
+      negate_q <= start_i && negate_i;
+      zero_data_q <= start_i && zero_data_i;
+      write_q <= start_i && write_i;
+      push_q <= start_i && push_i;
+      push_lane_b_q <= start_i && push_lane_b_i;
+      buffer_zero_q <= start_i && buffer_zero_i;
+      minus_a_q <= start_i && minus_a_i;
+      double_b_q <= start_i && double_b_i;
+      modulus_a_q <= start_i && modulus_a_i;
+      bit_shift_q <= (start_i && pass_i == PASS_SUM) ? bit_shift_i : 6'd0;
+      field_base_q <= start_i ? RA'(field_i * FW) : '0;
     end
   end
 
@@ -157,14 +144,10 @@ module slx_cpa
       load_top_a_q  <= 1'b0;
       load_top_b_q  <= 1'b0;
       modulus_top_q <= 1'b0;
-    end else if (clear_i) begin
-      load_top_a_q  <= 1'b0;
-      load_top_b_q  <= 1'b0;
-      modulus_top_q <= 1'b0;
-    end else if (in_valid_i) begin
-      load_top_a_q  <= load_word_a_i[63];
-      load_top_b_q  <= load_word_b_i[63];
-      modulus_top_q <= modulus_word[63];
+    end else if (clear_i || in_valid_i) begin
+      load_top_a_q  <= !clear_i && load_word_a_i[63];
+      load_top_b_q  <= !clear_i && load_word_b_i[63];
+      modulus_top_q <= !clear_i && modulus_word[63];
     end
   end
 
