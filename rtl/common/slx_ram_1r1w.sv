@@ -42,47 +42,33 @@ module slx_ram_1r1w #(
     assign write_data_wide = (Columns * MacroWidth)'(write_data_i);
     assign read_data_o = read_data_wide[Width-1:0];
 
+    // The macros differ only in their name.
+    `define SLX_RAM_1R1W_COLUMN(macro) \
+        macro u_macro ( \
+            .rdata_out(read_data_wide[column*MacroWidth+:MacroWidth]), \
+            .raddr_in (read_addr_i), \
+            .ren_in   (read_i), \
+            .wdata_in (write_data_wide[column*MacroWidth+:MacroWidth]), \
+            .waddr_in (write_addr_i), \
+            .wen_in   (write_i), \
+            .wmask_in ({MacroWidth{1'b1}}), \
+            .rclk     (clk_i), \
+            .wclk     (clk_i) \
+        );
+
     for (genvar column = 0; column < Columns; column++) begin : gen_column
       if (Depth == 32) begin : gen_32x46
-        fakeregfile_32x46 u_macro (
-            .rdata_out(read_data_wide[column*MacroWidth+:MacroWidth]),
-            .raddr_in (read_addr_i),
-            .ren_in   (read_i),
-            .wdata_in (write_data_wide[column*MacroWidth+:MacroWidth]),
-            .waddr_in (write_addr_i),
-            .wen_in   (write_i),
-            .wmask_in ({MacroWidth{1'b1}}),
-            .rclk     (clk_i),
-            .wclk     (clk_i)
-        );
+        `SLX_RAM_1R1W_COLUMN(fakeregfile_32x46)
       end else if (Depth == 64) begin : gen_64x64
-        fakeregfile_64x64 u_macro (
-            .rdata_out(read_data_wide[column*MacroWidth+:MacroWidth]),
-            .raddr_in (read_addr_i),
-            .ren_in   (read_i),
-            .wdata_in (write_data_wide[column*MacroWidth+:MacroWidth]),
-            .waddr_in (write_addr_i),
-            .wen_in   (write_i),
-            .wmask_in ({MacroWidth{1'b1}}),
-            .rclk     (clk_i),
-            .wclk     (clk_i)
-        );
+        `SLX_RAM_1R1W_COLUMN(fakeregfile_64x64)
       end else if (Depth == 128) begin : gen_128x64
-        fakeregfile_128x64 u_macro (
-            .rdata_out(read_data_wide[column*MacroWidth+:MacroWidth]),
-            .raddr_in (read_addr_i),
-            .ren_in   (read_i),
-            .wdata_in (write_data_wide[column*MacroWidth+:MacroWidth]),
-            .waddr_in (write_addr_i),
-            .wen_in   (write_i),
-            .wmask_in ({MacroWidth{1'b1}}),
-            .rclk     (clk_i),
-            .wclk     (clk_i)
-        );
+        `SLX_RAM_1R1W_COLUMN(fakeregfile_128x64)
       end else begin : gen_unmapped
         $fatal(1, "slx_ram_1r1w: no macro for Width %0d and Depth %0d", Width, Depth);
       end
     end
+
+    `undef SLX_RAM_1R1W_COLUMN
 
     // The macro leaves a read of the address written in the same cycle
     // undefined, and its output is valid only in the cycle after a read.
