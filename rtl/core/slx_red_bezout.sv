@@ -120,11 +120,18 @@ module slx_red_bezout
     end
   end
 
-  // Sum trees (v + p + k*X)/4, owned by the primary
-  if (Primary) begin : gen_sum_trees
-    for (genvar ki = 0; ki < 4; ki++) begin : gen_k
-      localparam int K = ki - 1;
-      localparam int Kappa = Minus ? -K : K;
+  // Quarter trees (v + p + k*X)/4 and (v - p + k*X)/4, k = -1..2. The sum
+  // trees are owned by the primary and shared with the other side, whose own
+  // difference trees give the negated primary candidate, (v - p - k*X)/4.
+  logic [7:0][N-1:0] quarter_sum, quarter_carry;
+  logic [7:0] quarter_drop;
+
+  for (genvar qi = 0; qi < 8; qi++) begin : gen_quarter_tree
+    localparam bit Diff = qi >= 4;
+    localparam int K = qi % 4 - 1;
+    localparam int Kappa = (Minus ^ (Diff && !Primary)) ? -K : K;
+    if (Diff || Primary) begin : gen_tree
+      logic [T-2:0] partner_sum_term, partner_carry_term;
       logic [T-2:0] level1_sum, level1_carry, level2_sum, level2_carry;
       logic [T-2:0] level3_sum, level3_carry;
       logic [  2:0] unused_top;
@@ -132,6 +139,8 @@ module slx_red_bezout
       logic [T-1:0] term;  // the top bit is not needed by a shift by 2
       /* verilator lint_on UNUSEDSIGNAL */
 
+      assign partner_sum_term = Diff ? ~partner_sum : partner_sum;
+      assign partner_carry_term = Diff ? ~partner_carry : partner_carry;
       assign term = term_of(Kappa, multiple);
 
       slx_csa #(
@@ -139,8 +148,8 @@ module slx_red_bezout
       ) u_level1 (
           .x_i        (own_sum[T-2:0]),
           .y_i        (own_carry[T-2:0]),
-          .z_i        (partner_sum[T-2:0]),
-          .slot_i     (1'b0),
+          .z_i        (partner_sum_term),
+          .slot_i     (Diff),
           .sum_o      (level1_sum),
           .carry_o    (level1_carry),
           .carry_out_o(unused_top[0])
@@ -151,8 +160,8 @@ module slx_red_bezout
       ) u_level2 (
           .x_i        (level1_sum),
           .y_i        (level1_carry),
-          .z_i        (partner_carry[T-2:0]),
-          .slot_i     (1'b0),
+          .z_i        (partner_carry_term),
+          .slot_i     (Diff),
           .sum_o      (level2_sum),
           .carry_o    (level2_carry),
           .carry_out_o(unused_top[1])
@@ -170,75 +179,27 @@ module slx_red_bezout
           .carry_out_o(unused_top[2])
       );
 
-      assign shared_sum_o[ki]   = level3_sum[N+1:2];
-      assign shared_carry_o[ki] = level3_carry[N+1:2];
-      assign shared_drop_o[ki]  = |{level3_sum[1:0], level3_carry[1:0]};
+      assign quarter_sum[qi]   = level3_sum[N+1:2];
+      assign quarter_carry[qi] = level3_carry[N+1:2];
+      assign quarter_drop[qi]  = |{level3_sum[1:0], level3_carry[1:0]};
+    end else begin : gen_shared
+      assign quarter_sum[qi]   = '0;
+      assign quarter_carry[qi] = '0;
+      assign quarter_drop[qi]  = 1'b0;
     end
-  end else begin : gen_no_sum_trees
-    assign shared_sum_o   = '0;
-    assign shared_carry_o = '0;
-    assign shared_drop_o  = '0;
   end
 
-  for (genvar ki = 0; ki < 4; ki++) begin : gen_sum_cand
-    assign cand_sum[BzSum+ki]   = Primary ? shared_sum_o[ki] : shared_sum_i[ki];
-    assign cand_carry[BzSum+ki] = Primary ? shared_carry_o[ki] : shared_carry_i[ki];
-    assign cand_drop[BzSum+ki]  = Primary ? shared_drop_o[ki] : shared_drop_i[ki];
-  end
+  assign shared_sum_o   = quarter_sum[3:0];
+  assign shared_carry_o = quarter_carry[3:0];
+  assign shared_drop_o  = quarter_drop[3:0];
 
-  // Difference trees (v - p + k*X)/4 for the primary. The other side takes
-  // the negated primary candidate, (v - p - k*X)/4 with the same k.
-  for (genvar ki = 0; ki < 4; ki++) begin : gen_diff_tree
-    localparam int K = ki - 1;
-    localparam int Kappa = (Minus ^ !Primary) ? -K : K;
-    logic [T-2:0] level1_sum, level1_carry, level2_sum, level2_carry;
-    logic [T-2:0] level3_sum, level3_carry;
-    logic [  2:0] unused_top;
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [T-1:0] term;  // the top bit is not needed by a shift by 2
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    assign term = term_of(Kappa, multiple);
-
-    slx_csa #(
-        .Width(T - 1)
-    ) u_level1 (
-        .x_i        (own_sum[T-2:0]),
-        .y_i        (own_carry[T-2:0]),
-        .z_i        (~partner_sum[T-2:0]),
-        .slot_i     (1'b1),
-        .sum_o      (level1_sum),
-        .carry_o    (level1_carry),
-        .carry_out_o(unused_top[0])
-    );
-
-    slx_csa #(
-        .Width(T - 1)
-    ) u_level2 (
-        .x_i        (level1_sum),
-        .y_i        (level1_carry),
-        .z_i        (~partner_carry[T-2:0]),
-        .slot_i     (1'b1),
-        .sum_o      (level2_sum),
-        .carry_o    (level2_carry),
-        .carry_out_o(unused_top[1])
-    );
-
-    slx_csa #(
-        .Width(T - 1)
-    ) u_level3 (
-        .x_i        (level2_sum),
-        .y_i        (level2_carry),
-        .z_i        (term[T-2:0]),
-        .slot_i     (Kappa < 0),
-        .sum_o      (level3_sum),
-        .carry_o    (level3_carry),
-        .carry_out_o(unused_top[2])
-    );
-
-    assign cand_sum[BzDiff+ki]   = level3_sum[N+1:2];
-    assign cand_carry[BzDiff+ki] = level3_carry[N+1:2];
-    assign cand_drop[BzDiff+ki]  = |{level3_sum[1:0], level3_carry[1:0]};
+  for (genvar ki = 0; ki < 4; ki++) begin : gen_quarter_cand
+    assign cand_sum[BzSum+ki]    = Primary ? quarter_sum[ki] : shared_sum_i[ki];
+    assign cand_carry[BzSum+ki]  = Primary ? quarter_carry[ki] : shared_carry_i[ki];
+    assign cand_drop[BzSum+ki]   = Primary ? quarter_drop[ki] : shared_drop_i[ki];
+    assign cand_sum[BzDiff+ki]   = quarter_sum[4+ki];
+    assign cand_carry[BzDiff+ki] = quarter_carry[4+ki];
+    assign cand_drop[BzDiff+ki]  = quarter_drop[4+ki];
   end
 
   // LATE SELECT
