@@ -8,6 +8,13 @@ one ``slx_cpl``, one ``slx_key`` and, per core, one ``slx_stage`` and one
 ``slx_ctl``, ``slx_cpa`` and ``slx_chk``. Shared types are in ``slx_pkg`` and
 ``slx_axi_pkg``.
 
+The blocks in ``rtl/common`` are used by several units. Besides the FIFO, the
+RAM wrappers and the synchronizers there are two round-robin pickers.
+``slx_rr_pick`` returns the index of the first request after the last grant
+and serves ``slx_dma_rd``, ``slx_cpl``, ``slx_cpl_reorder`` and ``slx_key``.
+``slx_rr_onehot`` works on one-hot vectors and gives the rotation step of the
+weighted context pick and the target core in ``slx_ring``.
+
 ::
 
              AXI4-Lite                     AXI4 master

@@ -13,7 +13,7 @@ depth 24
 abc bmc3
 
 [script]
-read_slang -D FORMAL -D SLX_FV_ABORT_CYCLES=40 -I . slx_pkg.sv slx_axi_pkg.sv slx_fifo.sv slx_ring_check.sv slx_ring.sv slx_fv_order_ring_props.sv slx_fv_order_ring_bind.sv slx_fv_order_ring.sv --top slx_fv_order_ring
+read_slang -D FORMAL -D SLX_FV_ABORT_CYCLES=40 -I . slx_pkg.sv slx_axi_pkg.sv slx_fifo.sv slx_rr_onehot.sv slx_ring_check.sv slx_ring.sv slx_fv_order_ring_props.sv slx_fv_order_ring_bind.sv slx_fv_order_ring.sv --top slx_fv_order_ring
 prep -top slx_fv_order_ring
 async2sync
 
@@ -22,6 +22,7 @@ async2sync
 ../rtl/pkg/slx_pkg.sv
 ../rtl/pkg/slx_axi_pkg.sv
 ../rtl/common/slx_fifo.sv
+../rtl/common/slx_rr_onehot.sv
 ../rtl/top/slx_ring_check.sv
 ../rtl/top/slx_ring.sv
 slx_fv_order_ring_props.sv

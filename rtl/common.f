@@ -7,3 +7,4 @@ rtl/common/slx_ram_1rw.sv
 rtl/common/slx_sync.sv
 rtl/common/slx_rst_sync.sv
 rtl/common/slx_rr_pick.sv
+rtl/common/slx_rr_onehot.sv

@@ -229,23 +229,20 @@ module slx_ring
   // The current context keeps the grant for up to its weight in picks, and then the
   // grant rotates to the next eligible context above it.
   logic [ NUM_CTX-1:0] cur_q;  // one-hot, context of the last pick
-  logic [ NUM_CTX-1:0] above_cur;
   logic [ NUM_CTX-1:0] rotate_pick;
-  logic [ NUM_CTX-1:0] pick_pending;
   logic                stay;
   logic                pick_valid_q;
   logic [SlotBits-1:0] inflight_q;
   logic                pop;
 
-  always_comb begin
-    above_cur = '0;
-    for (int unsigned c = 1; c < NUM_CTX; c++) begin
-      above_cur[c] = above_cur[c-1] | cur_q[c-1];
-    end
-  end
+  slx_rr_onehot #(
+      .N(NUM_CTX)
+  ) u_ctx_pick (
+      .request_i(eligible),
+      .last_i   (cur_q),
+      .pick_o   (rotate_pick)
+  );
 
-  assign pick_pending = (|(eligible & above_cur)) ? (eligible & above_cur) : eligible;
-  assign rotate_pick = pick_pending & (~pick_pending + 1'b1);
   assign stay = |(eligible & cur_q & under_weight);
 
   // Eligibility is registered for timing, so it lags the indices by a cycle. A pick
@@ -476,8 +473,6 @@ module slx_ring
   slx_job_t                 disp_job_q;
   logic     [NUM_CORES-1:0] last_core_q;
   logic     [NUM_CORES-1:0] core_avail;
-  logic     [NUM_CORES-1:0] core_above;
-  logic     [NUM_CORES-1:0] core_pending;
   logic     [NUM_CORES-1:0] core_pick;
   logic                     disp_fire;
   logic                     disp_open;
@@ -493,15 +488,13 @@ module slx_ring
   // A halted core may still take an open job, never a secret one.
   assign core_avail = disp_ready_i & ~disp_valid_q & ~(head.desc.secret ? core_halted_i : '0);
 
-  always_comb begin
-    core_above = '0;
-    for (int unsigned k = 1; k < NUM_CORES; k++) begin
-      core_above[k] = core_above[k-1] | last_core_q[k-1];
-    end
-  end
-
-  assign core_pending = (|(core_avail & core_above)) ? (core_avail & core_above) : core_avail;
-  assign core_pick = core_pending & (~core_pending + 1'b1);
+  slx_rr_onehot #(
+      .N(NUM_CORES)
+  ) u_core_pick (
+      .request_i(core_avail),
+      .last_i   (last_core_q),
+      .pick_o   (core_pick)
+  );
 
   assign err_open = !err_valid_q || err_ready_i;
   assign to_err = head_status != ST_DONE;
