@@ -492,46 +492,32 @@ module slx_seq
 
   assign counting = state_q == SQ_ITER || state_q == SQ_POST_HOLD || state_q == SQ_POST_CHECK;
 
-  always_comb begin
-    count1_d = count1_q;
-    zero1_d  = zero1_q;
-    iter1_d  = iter1_q;
+  typedef struct packed {
+    logic [CountBits-1:0] count;
+    logic zero;
+    logic [CountBits-1:0] iter;
+  } tally_t;
+
+  function automatic tally_t tally_step(input tally_t tally);
+    tally_t next;
+    next = tally;
     if (state_q == SQ_INIT) begin
-      count1_d = CountBits'(!bubble);
-      zero1_d  = 1'b0;
-      iter1_d  = '0;
+      next = '{count: CountBits'(!bubble), zero: 1'b0, iter: '0};
     end else if (state_q == SQ_ZERO) begin
-      count1_d = '0;
-      zero1_d  = 1'b0;
-      iter1_d  = '0;
+      next = '0;
     end else if (counting) begin
-      count1_d = count1_q + CountBits'(!bubble);
-      if (zero_now && !zero1_q) begin
-        zero1_d = 1'b1;
-        iter1_d = count1_q - CountBits'(zero_lag);
+      next.count = tally.count + CountBits'(!bubble);
+      if (zero_now && !tally.zero) begin
+        next.zero = 1'b1;
+        next.iter = tally.count - CountBits'(zero_lag);
       end
     end
-  end
+    return next;
+  endfunction
 
   always_comb begin
-    count2_d = count2_q;
-    zero2_d  = zero2_q;
-    iter2_d  = iter2_q;
-    if (state_q == SQ_INIT) begin
-      count2_d = CountBits'(!bubble);
-      zero2_d  = 1'b0;
-      iter2_d  = '0;
-    end else if (state_q == SQ_ZERO) begin
-      count2_d = '0;
-      zero2_d  = 1'b0;
-      iter2_d  = '0;
-    end else if (counting) begin
-      count2_d = count2_q + CountBits'(!bubble);
-      if (zero_now && !zero2_q) begin
-        zero2_d = 1'b1;
-        iter2_d = count2_q - CountBits'(zero_lag);
-      end
-    end
+    {count1_d, zero1_d, iter1_d} = tally_step({count1_q, zero1_q, iter1_q});
+    {count2_d, zero2_d, iter2_d} = tally_step({count2_q, zero2_q, iter2_q});
   end
 
   // REGISTERS
