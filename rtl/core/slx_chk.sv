@@ -413,6 +413,10 @@ module slx_chk
     endcase
   end
 
+  logic resolved_zero;  // either encoding of zero mod 2^61 - 1
+
+  assign resolved_zero = (resolved_q == '0) || (resolved_q == Ones);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= CHK_IDLE;
@@ -462,7 +466,7 @@ module slx_chk
           wait_q <= wait_q + 1'b1;
           if (wait_q == 3'd1) begin
             done_q <= 1'b1;
-            ok_q <= (resolved_q == '0) || (resolved_q == Ones);
+            ok_q <= resolved_zero;
             state_q <= CHK_IDLE;
           end
         end
@@ -470,7 +474,7 @@ module slx_chk
           wait_q <= wait_q + 1'b1;
           if (wait_q == 3'd2) begin
             inverse_done_q <= 1'b1;
-            inverse_ok_q <= (resolved_q == '0) || (resolved_q == Ones);
+            inverse_ok_q <= resolved_zero;
             state_q <= CHK_IDLE;
           end
         end
