@@ -114,12 +114,17 @@ module slx_cpl #(
     slx_status_e status;
   } key_word_t;
 
+  // write routing fields
   typedef struct packed {
     logic is_record;
     logic [CoreIdxBits-1:0] core;
     logic slot;
     logic [FieldBeatBits-1:0] field_beats;
     logic three;
+  } route_t;
+
+  typedef struct packed {
+    route_t route;
     cpl_entry_t entry;
   } issue_t;
 
@@ -130,11 +135,7 @@ module slx_cpl #(
   } inflight_t;
 
   typedef struct packed {
-    logic is_record;
-    logic [CoreIdxBits-1:0] core;
-    logic slot;
-    logic [FieldBeatBits-1:0] field_beats;
-    logic three;
+    route_t route;
     slx_record_t record;
   } data_job_t;
 
@@ -446,11 +447,7 @@ module slx_cpl #(
     if (load_record) begin
       wr_req_q <= '{tag: tag_q, addr: rec_addr, beats: XferBeatsBits'(1)};
       issue_q <= '{
-          is_record: 1'b1,
-          core: '0,
-          slot: 1'b0,
-          field_beats: '0,
-          three: 1'b0,
+          route: '{is_record: 1'b1, core: '0, slot: 1'b0, field_beats: '0, three: 1'b0},
           entry: rec_posted
       };
     end else if (load_result) begin
@@ -468,11 +465,13 @@ module slx_cpl #(
           )
       };
       issue_q <= '{
-          is_record: 1'b0,
-          core: write_core,
-          slot: drain_q[write_core],
-          field_beats: write_info.field_beats,
-          three: write_info.three,
+          route: '{
+              is_record: 1'b0,
+              core: write_core,
+              slot: drain_q[write_core],
+              field_beats: write_info.field_beats,
+              three: write_info.three
+          },
           entry: write_info.entry
       };
     end
@@ -482,7 +481,11 @@ module slx_cpl #(
   assign wr_req_o = wr_req_q;
 
   assign inflight_push = wr_take;
-  assign inflight_in = '{is_record: issue_q.is_record, tag: wr_req_q.tag, entry: issue_q.entry};
+  assign inflight_in = '{
+          is_record: issue_q.route.is_record,
+          tag: wr_req_q.tag,
+          entry: issue_q.entry
+      };
 
   // DATA JOBS
   data_job_t job_in;
@@ -490,14 +493,7 @@ module slx_cpl #(
   logic job_valid;
   logic job_pop;
 
-  assign job_in = '{
-          is_record: issue_q.is_record,
-          core: issue_q.core,
-          slot: issue_q.slot,
-          field_beats: issue_q.field_beats,
-          three: issue_q.three,
-          record: issue_q.entry.record
-      };
+  assign job_in = '{route: issue_q.route, record: issue_q.entry.record};
 
   slx_fifo #(
       .Depth(JobDepth),
@@ -539,9 +535,9 @@ module slx_cpl #(
   logic data_ready;
 
   assign beat_issue = job_valid && (32'(data_count) + 32'(pending_q) < DataDepth);
-  assign ram_read = beat_issue && !job_head.is_record;
-  assign field_end = (beat_q == job_head.field_beats - 1'b1);
-  assign job_end = job_head.is_record || (field_end && (job_head.three ? field_q == 2'd2 :
+  assign ram_read = beat_issue && !job_head.route.is_record;
+  assign field_end = (beat_q == job_head.route.field_beats - 1'b1);
+  assign job_end = job_head.route.is_record || (field_end && (job_head.route.three ? field_q == 2'd2 :
                                                                           field_q == 2'd0));
   assign job_pop = beat_issue && job_end;
   assign read_beat = field_base_q + SlotBeatBits'(beat_q);
@@ -570,9 +566,9 @@ module slx_cpl #(
 
   always_ff @(posedge clk_i) begin
     if (beat_issue) begin
-      pending_record_q <= job_head.is_record;
-      pending_core_q   <= job_head.core;
-      pending_slot_q   <= job_head.slot;
+      pending_record_q <= job_head.route.is_record;
+      pending_core_q   <= job_head.route.core;
+      pending_slot_q   <= job_head.route.slot;
       pending_data_q   <= job_head.record;
     end
   end
@@ -776,8 +772,8 @@ module slx_cpl #(
           state_q[c][drain_q[c]] <= SLOT_FREE;
           drain_q[c] <= !drain_q[c];
         end
-        if (job_pop && !job_head.is_record && 32'(job_head.core) == c) begin
-          state_q[c][job_head.slot] <= SLOT_FREE;
+        if (job_pop && !job_head.route.is_record && 32'(job_head.route.core) == c) begin
+          state_q[c][job_head.route.slot] <= SLOT_FREE;
         end
       end
     end
@@ -820,7 +816,7 @@ module slx_cpl #(
               read = (key_word_q[0] == 1'(b));
               read_addr = key_row;
             end else begin
-              read = ram_read && (32'(job_head.core) == c) && (job_head.slot == 1'(k));
+              read = ram_read && (32'(job_head.route.core) == c) && (job_head.route.slot == 1'(k));
             end
           end
         end
@@ -991,7 +987,7 @@ module slx_cpl #(
         end
         track_q[ctx_index(nowrite_ctx)][track_index(nowrite_seq)] <= TRACK_READY;
       end
-      if (wr_take && issue_q.is_record) begin
+      if (wr_take && issue_q.route.is_record) begin
         if (track_q[ctx_index(
                 issue_q.entry.ctx
             )][track_index(
@@ -1035,11 +1031,12 @@ module slx_cpl #(
   `SLX_ASSERT(InflightFits, !inflight_push || inflight_ready, clk_i, rst_ni)
   `SLX_ASSERT(JobFits, !wr_take || job_ready, clk_i, rst_ni)
   `SLX_ASSERT(DataFits, !pending_q || data_ready, clk_i, rst_ni)
-  `SLX_ASSERT(IssuedSlotReadOut, !ram_read || state_q[job_head.core][job_head.slot] == SLOT_ISSUED,
-              clk_i, rst_ni)
+  `SLX_ASSERT(IssuedSlotReadOut,
+              !ram_read || state_q[job_head.route.core][job_head.route.slot] == SLOT_ISSUED, clk_i,
+              rst_ni)
   `SLX_ASSERT(
       SecretRecordClean,
-      !(wr_take && issue_q.is_record && issue_q.entry.record.flag_secret) || (issue_q.entry.record.iterations == '0 && cpl_record_status(
+      !(wr_take && issue_q.route.is_record && issue_q.entry.record.flag_secret) || (issue_q.entry.record.iterations == '0 && cpl_record_status(
       issue_q.entry.record.status, 1'b1) == issue_q.entry.record.status), clk_i, rst_ni)
   `SLX_ASSERT(ErrorContextInRange, !err_valid_i || 32'(err_job_i.ctx) < NUM_CTX, clk_i, rst_ni)
   `SLX_ASSERT_HANDSHAKE(ErrorJobStable, err_valid_i, err_ready_o, err_job_i, clk_i, rst_ni)
@@ -1047,7 +1044,8 @@ module slx_cpl #(
   `SLX_ASSERT_HANDSHAKE(DataStable, wr_data_valid_o, wr_data_ready_i, wr_data_o, clk_i, rst_ni)
   `SLX_ASSERT(KeyWordFits, !key_pend_q || key_fifo_ready, clk_i, rst_ni)
   `SLX_ASSERT(KeyReadsSecret, !key_start || head_info[key_pick].write == 1'b0, clk_i, rst_ni)
-  `SLX_ASSERT(NoReadOfKeySlot, !(ram_read && state_q[job_head.core][job_head.slot] != SLOT_ISSUED),
+  `SLX_ASSERT(NoReadOfKeySlot,
+              !(ram_read && state_q[job_head.route.core][job_head.route.slot] != SLOT_ISSUED),
               clk_i, rst_ni)
   `SLX_ASSERT_HANDSHAKE(KeyWordStable, key_valid_o, key_ready_i, key_out, clk_i, rst_ni)
 
