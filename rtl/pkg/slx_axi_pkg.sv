@@ -30,6 +30,22 @@ package slx_axi_pkg;
     logic [2:0] prot;
   } axi_addr_t;
 
+  // The DMA issues INCR bursts of full 16-byte beats on ID 0, modifiable and bufferable.
+  function automatic axi_addr_t dma_burst(input logic [AddrBits-1:0] addr,
+                                          input logic [LenBits-1:0] len);
+    axi_addr_t request;
+    request = '{
+        id: '0,
+        addr: addr,
+        len: len,
+        size: 3'd4,
+        burst: 2'b01,
+        cache: 4'b0011,
+        prot: 3'b000
+    };
+    return request;
+  endfunction
+
   typedef struct packed {
     logic [DataBits-1:0] data;
     logic [StrbBits-1:0] strb;

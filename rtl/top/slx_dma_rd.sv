@@ -158,17 +158,7 @@ module slx_dma_rd #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (track_push) begin
-      ar_q <= '{
-          id: '0,
-          addr: burst_addr,
-          len: burst_len,
-          size: 3'd4,
-          burst: 2'b01,
-          cache: 4'b0011,
-          prot: 3'b000
-      };
-    end
+    if (track_push) ar_q <= dma_burst(burst_addr, burst_len);
   end
 
   assign ar_valid_o = ar_valid_q;

@@ -121,17 +121,7 @@ module slx_dma_wr (
   end
 
   always_ff @(posedge clk_i) begin
-    if (aw_load) begin
-      aw_q <= '{
-          id: '0,
-          addr: burst_addr,
-          len: burst_len,
-          size: 3'd4,
-          burst: 2'b01,
-          cache: 4'b0011,
-          prot: 3'b000
-      };
-    end
+    if (aw_load) aw_q <= dma_burst(burst_addr, burst_len);
   end
 
   assign aw_valid_o = aw_valid_q;
