@@ -2,9 +2,16 @@
 # context and one core. Software, the read DMA, the core, the error path and
 # the completion writer are free inputs under their handshake rules, and each
 # answers within 2 cycles. Descriptors must leave the fetch buffer in
-# sequence order per context, each on a reserved slot without a record, and
-# an abort must end within 40 cycles. Bounded, depth 24, which is too short
-# for an abort to reach the 40-cycle bound.
+# sequence order per context, each on a reserved slot without a record.
+# Bounded, depth 24.
+#
+# The abort bound of 36 cycles is worked out from the RTL for these partners
+# with the core also ready again within 2 cycles when no job is offered
+# (SLX_FV_CORE_READY). The longest abort then has both jobs of the aborted
+# context behind two of the other context, with 15 descriptor beats still to
+# come at one every other cycle, and stays in ABORTING for 35 cycles. Without
+# that rule a busy core holds the buffer head, and no bound holds. An abort
+# cannot last 36 cycles within 24 steps, so AbortEnds is not shown here.
 [options]
 mode bmc
 depth 24
@@ -13,7 +20,7 @@ depth 24
 abc bmc3
 
 [script]
-read_slang -D FORMAL -D SLX_FV_ABORT_CYCLES=40 -I . slx_pkg.sv slx_axi_pkg.sv slx_fifo.sv slx_ring_check.sv slx_ring.sv slx_fv_order_ring_props.sv slx_fv_order_ring_bind.sv slx_fv_order_ring.sv --top slx_fv_order_ring
+read_slang -D FORMAL -D SLX_FV_ABORT_CYCLES=36 -I . slx_pkg.sv slx_axi_pkg.sv slx_fifo.sv slx_ring_check.sv slx_ring.sv slx_fv_order_ring_props.sv slx_fv_order_ring_bind.sv slx_fv_order_ring.sv --top slx_fv_order_ring
 prep -top slx_fv_order_ring
 async2sync
 

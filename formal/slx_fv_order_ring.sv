@@ -203,8 +203,15 @@ module slx_fv_order_ring
     end else begin
       req_wait_q  <= (rd_req_valid && !rd_req_ready_i) ? req_wait_q + 1'b1 : '0;
       beat_wait_q <= (queue_count_q != '0 && !beat_valid_i) ? beat_wait_q + 1'b1 : '0;
+`ifdef SLX_FV_CORE_READY
+      // The ring offers a job only to a core that is already ready, so a core that
+      // stays busy holds the buffer head and every abort queued behind it. The abort
+      // bound needs the core ready again within the latency, offered a job or not.
+      disp_wait_q <= !disp_ready_i ? disp_wait_q + 1'b1 : '0;
+`else
       disp_wait_q <= (disp_valid[0] && !disp_ready_i) ? disp_wait_q + 1'b1 : '0;
-      err_wait_q  <= (err_valid && !err_ready_i) ? err_wait_q + 1'b1 : '0;
+`endif
+      err_wait_q <= (err_valid && !err_ready_i) ? err_wait_q + 1'b1 : '0;
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
         notice_wait_q[c] <= (owed_q[c] != '0 && !(notice_valid_i && 32'(notice_ctx_i) == c)) ?
             notice_wait_q[c] + 1'b1 : '0;
