@@ -16,7 +16,12 @@ passed=0
 failed=0
 for name in "${names[@]}"; do
   start=$(date +%s)
-  (cd formal && sby -f -j "${JOBS:-2}" --prefix "../$out/$name" "$name.sby") >"$out/$name.log" 2>&1
+  # Give a file with a timeout option a hard limit past it, because sby has
+  # hung after its own timeout fired.
+  limit=$(awk '$1 == "timeout" {print $2; exit}' "formal/$name.sby")
+  guard=()
+  [ -n "$limit" ] && guard=(timeout -k 30 $((limit + 300)))
+  (cd formal && "${guard[@]}" sby -f -j "${JOBS:-2}" --prefix "../$out/$name" "$name.sby") >"$out/$name.log" 2>&1
   rc=$?
   # every task of the file must end in PASS, and sby must exit cleanly
   status=$(awk '/ DONE \(/ {sub(/.*DONE \(/, ""); sub(/[,)].*/, ""); print}' "$out/$name.log" | sort -u | paste -sd/)
