@@ -111,13 +111,35 @@ before the ring step, which adds about a minute).
   write path and the notice that ``slx_cpl`` returns to the ring are modelled
   by free inputs and are not proved.
 - Both ordering proofs are bounded (``order_cpl`` at depth 13, ``order_ring``
-  at depth 24). At depth 24 no abort can run past the 40-cycle bound, so
-  AbortEnds is not shown by ``order_ring``. With the bound set to 16 cycles
-  the same harness fails at step 21, so the true bound lies between 16 and
-  40 cycles. A run deep enough for 40 cycles has not been made.
-- ``check:formal_order_pdr``: the unbounded abc pdr runs of both harnesses
-  timed out undecided after 300 s each. ``make formal`` gives them 30 minutes,
-  which has not been run.
+  at depth 24), and AbortEnds has no passing proof. Its bound of 36 cycles was
+  worked out from the RTL, not found by a tool. With the core ready again
+  within 2 cycles (``SLX_FV_CORE_READY``), the longest abort of the ring
+  harness has both jobs of the aborted context behind two jobs of the other
+  context, with 15 descriptor beats still to come at one every other cycle.
+  The context then stays in ABORTING for at most 35 cycles. A run that reaches
+  this case from reset needs at least 46 steps, and at depth 24 no abort can
+  last 36 cycles. A deeper abc bmc3 run with the bound at 34 was stopped at
+  step 28, because each step took about half as long again as the one before
+  (step 28 alone took over 3 minutes). With the bound at 16 the harness fails
+  at step 21.
+- The ring offers a job to a core only while that core is ready, and the head
+  of the fetch buffer waits while every core is busy. An abort therefore also
+  waits for the jobs of other contexts fetched ahead of its own, until a core
+  takes them. The abort time in the interface specification (the drain of the
+  context's own reads and writes plus 2,000 cycles) does not include this
+  wait, which can last the rest of the longest job on a core. A secret job at
+  the head waits for as long as every core is halted by debug. Without the
+  core ready rule the ring harness has no abort bound at all, so no proof
+  covers this wait, and no test measures it.
+- ``check:formal_order_pdr``: both tasks timed out undecided, each after its
+  own 30 minutes on one core shared with other jobs. In the cpl task abc pdr
+  proved 3 of its 13 assertions and reached frame 16 on the rest. In the ring
+  task, with the 36-cycle bound and the core ready rule, it proved 5 of 21 and
+  reached frame 31. The sby timeout counts from the start of the whole file,
+  so with ``JOBS=1`` the ring task gets no time after the cpl task, and in
+  that run sby did not exit after its timeout until it was stopped by hand.
+  ``scripts/formal.sh`` now stops a file with a timeout option 5 minutes past
+  it.
 - The constant-time proof had not been run since the debug unit reached the
   core, and its file list lacked ``slx_dbg``, so it no longer elaborated.
   With the unit added and the debug request tied idle, the errors task

@@ -9,9 +9,9 @@
 # with the core also ready again within 2 cycles when no job is offered
 # (SLX_FV_CORE_READY). The longest abort then has both jobs of the aborted
 # context behind two of the other context, with 15 descriptor beats still to
-# come at one every other cycle, and stays in ABORTING for 35 cycles. Without
-# that rule a busy core holds the buffer head, and no bound holds. An abort
-# cannot last 36 cycles within 24 steps, so AbortEnds is not shown here.
+# come at one every other cycle, and stays in ABORTING for at most 35 cycles.
+# Without that rule a busy core holds the buffer head, and no bound holds. An
+# abort cannot last 36 cycles within 24 steps, so AbortEnds is not shown here.
 [options]
 mode bmc
 depth 24

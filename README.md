@@ -92,8 +92,8 @@ that `nproc` reports.
 | `make mutants` | The mutant table run against its tests, part of `make ci` |
 | `make mutant-proofs` | SymbiYosys miters of surviving mutants against the RTL |
 | `make coverage` | `make test` built with coverage, then the line, branch and cover point check that `make ci` also runs |
-| `make formal` | The z3 ring step and every SymbiYosys proof at W = 8 to 16, up to 85 minutes per proof (not part of `make ci`) |
-| `make formal-ci` | The proofs that finish in minutes (shift, zero, algebra, the z3 ring step, order_cpl, order_ring), part of `make ci` |
+| `make formal` | The z3 ring step and every SymbiYosys proof at W = 8 to 16, up to 85 minutes per proof, with the unbounded ordering and abort attempts of `order_pdr` (30 minutes) run only here (not part of `make ci`) |
+| `make formal-ci` | The proofs that finish in minutes (shift, zero, algebra, the z3 ring step, order_cpl at depth 13, order_ring at depth 24), part of `make ci` |
 | `make perf` | Target figures on the core harness and the sustained top-level load |
 | `make faults` | Single-bit upset campaign at W = 64 and 1,024 |
 | `make nct` | Constant-time bound study (exhaustive and adversarial) |
