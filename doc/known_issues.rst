@@ -117,11 +117,13 @@ before the ring step, which adds about a minute).
   harness has both jobs of the aborted context behind two jobs of the other
   context, with 15 descriptor beats still to come at one every other cycle.
   The context then stays in ABORTING for at most 35 cycles. A run that reaches
-  this case from reset needs at least 46 steps, and at depth 24 no abort can
+  this case from reset needs at least 47 steps, and at depth 24 no abort can
   last 36 cycles. A deeper abc bmc3 run with the bound at 34 was stopped at
   step 28, because each step took about half as long again as the one before
-  (step 28 alone took over 3 minutes). With the bound at 16 the harness fails
-  at step 21.
+  (step 28 alone took over 3 minutes). The same reasoning gives 17 cycles for
+  an abort of one job, which the harness confirms. With the core ready rule it
+  fails at step 22 with the bound at 17 and passes to depth 25 with the bound
+  at 18. Without the rule and with the bound at 16 it fails at step 21.
 - The ring offers a job to a core only while that core is ready, and the head
   of the fetch buffer waits while every core is busy. An abort therefore also
   waits for the jobs of other contexts fetched ahead of its own, until a core
