@@ -662,7 +662,12 @@ Writing CTX_CTRL.abort moves an ACTIVE or ERROR context to ABORTING.
 - A core stops a running job within 8 cycles of the abort reaching it. A
   secret job then spends ``Z_core`` cycles on zeroization before its
   result is handed over. An abort finishes within the time to drain the context's outstanding
-  reads and writes plus 2,000 cycles.
+  reads and writes plus 2,000 cycles, counted from the cycle in which every
+  descriptor fetched ahead of the context's own has been taken by a core.
+- Fetched descriptors are dispatched in fetch order across contexts, so an
+  abort can first wait for a core to end the job it is running. A secret job
+  at the head of the fetch order waits while every core is halted by debug,
+  and an abort behind it waits until a halt is released.
 
 Drain stops fetching while it is set. The context completes what it has
 accepted and then reads idle.

@@ -129,12 +129,11 @@ before the ring step, which adds about a minute).
 - The ring offers a job to a core only while that core is ready, and the head
   of the fetch buffer waits while every core is busy. An abort therefore also
   waits for the jobs of other contexts fetched ahead of its own, until a core
-  takes them. The abort time in the interface specification (the drain of the
-  context's own reads and writes plus 2,000 cycles) does not include this
-  wait, which can last the rest of the longest job on a core. A secret job at
-  the head waits for as long as every core is halted by debug. Without the
-  core ready rule the ring harness has no abort bound at all, so no proof
-  covers this wait, and no test measures it.
+  takes them. This wait can last the rest of the longest job on a core, and
+  a secret job at the head waits for as long as every core is halted by
+  debug. The interface specification now counts the abort time from the end
+  of this wait. Without the core ready rule the ring harness has no abort
+  bound at all, so no proof covers the wait, and no test measures it.
 - ``check:formal_order_pdr``: both tasks timed out undecided, each after its
   own 30 minutes on one core shared with other jobs. In the cpl task abc pdr
   proved 3 of its 13 assertions and reached frame 16 on the rest. In the ring

@@ -594,8 +594,8 @@ Payload and drain               order_cpl   Each record carries its own tag, and
 PopInOrder                      order_ring  Descriptors leave the fetch buffer in sequence
                                             order per context
 PopReserved                     order_ring  Each one has a reserved slot without a record
-AbortEnds                       order_ring  ABORTING lasts under 40 cycles (1,024 in
-                                            simulation)
+AbortEnds                       order_ring  ABORTING lasts under 36 cycles (1,024 in
+                                            simulation), not reached at depth 24
 ==============================  ==========  =================================================
 
 The payload and drain checks need the producer model, so they exist only in
@@ -606,8 +606,8 @@ bounds, because their partners stall for longer than the proof allows.
 Proof file      Engine            Depth   Result                          Target
 ==============  ================  ======  ==============================  ===============
 order_cpl       abc bmc3          13      PASS in 19 s                    ``formal-ci``
-order_ring      abc bmc3          24      PASS in 39 s                    ``formal-ci``
-order_pdr       abc pdr           none    TIMEOUT after 300 s per task    ``formal``
+order_ring      abc bmc3          24      PASS in 58 s                    ``formal-ci``
+order_pdr       abc pdr           none    TIMEOUT after 30 min per task   ``formal``
 ==============  ================  ======  ==============================  ===============
 
 Times are wall-clock for ``make formal-ci`` on one core of the build
