@@ -151,6 +151,13 @@ and no result backpressure.
 | Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` |
 | Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 99.84% (617 of 618) | `make faults` |
 | Same at W = 64 | at least 99% | not met. 98.97% (288 of 291), the three misses are on `ctl.op_q` (see the known issues) | `make faults` |
+| Mutants: one-line RTL faults drawn across the units, each caught by its test or proved equivalent, at most two waived | every row caught or proved, at most 2 waived | 38 rows: 34 caught, m01, m06 and m22 proved equivalent by SymbiYosys miters, m04 waived | `make ci` (`make mutants`), `make mutant-proofs` |
+| The two Bezout invariants of the core on every cycle, W = 8 to 16 | proved | closed at W = 8 by the chain of load, step, run, hold and ring-step proofs in the test plan, not by one proof. The run proof at W = 12 and 16 is undecided after 40 minutes | `make formal` |
+| Shift and zero-detect lemmas against plain arithmetic, W = 8 | proved | PASS | `make ci` (`make formal-ci`) |
+| Exactly-once, in-order records per context, two contexts, small rings (`order_cpl`, `order_ring`) | proved, depth stated | PASS, bounded at depth 13 and 24; the unbounded `order_pdr` runs timed out undecided after 30 minutes per task | `make ci` (`make formal-ci`), `make formal` |
+| Abort ends within a bound, same harness | proved, depth stated | not met. The 36-cycle bound is not reached at depth 24, and no deeper or unbounded run finished | `make formal` |
+| Termination within the constant-time bound, W = 8 | proved, depth stated | PASS, bounded at depth 20 | `make formal` |
+| Constant-time cycle count independent of the data, W = 8 | proved | errors task PASS at depth 104; valid task stopped at step 89 of 104 | `make formal` |
 | Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.4% of lines (1,395 of 1,418), 97.1% of branches (969 of 998) | `make ci` (`make coverage`) |
 | Covergroup bins of the unit, core and top-level testbenches and RTL cover properties | every bin hit or excluded | 479 of 479, 2 excluded with their reasons | `make ci` (`make coverage`) |
 
