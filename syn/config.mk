@@ -68,8 +68,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-export CORE_UTILIZATION = 45
-export PLACE_DENSITY = 0.55
+# slx_dma gets a sparser core, because its 2,000 hold buffers crowd the
+# inputs of the FIFO storage. At 45% detailed routing still had 1,678
+# violations open when it was stopped.
+SLX_UTILIZATION_slx_dma = 30
+SLX_DENSITY_slx_dma = 0.40
+export CORE_UTILIZATION = $(or $(SLX_UTILIZATION_$(DESIGN)),45)
+export PLACE_DENSITY = $(or $(SLX_DENSITY_$(DESIGN)),0.55)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
