@@ -280,26 +280,26 @@ three ways:
 These runs completed, each with ``scripts/pnr.sh UNIT`` as the step of
 ``make pnr`` for the unit.
 
-============  ========  =========  ========  =======  ==========  ======
-Unit          Size      Instances  Setup WC  Hold BC  Router DRC  Routed
-============  ========  =========  ========  =======  ==========  ======
-``slx_key``   one core      6,853     +46.0     +2.3           0  yes
-``slx_ctl``   W = 64        5,027     +41.2     +2.7           0  yes
-``slx_dbg``   W = 64        5,438    +444.2     +2.9           0  yes
-``slx_seq``   W = 64       21,797    +118.2     +0.2           0  yes
-============  ========  =========  ========  =======  ==========  ======
+============  ========  =========  ========  =======  ========  =======  ==========  ======
+Unit          Size      Instances  Setup WC  Hold BC  Setup BC  Hold WC  Router DRC  Routed
+============  ========  =========  ========  =======  ========  =======  ==========  ======
+``slx_key``   one core      6,853     +46.0     +2.3    +360.5    +43.0           0  yes
+``slx_dma``   one core     30,038    +188.0     +1.7    +422.6    +41.5           0  yes
+``slx_ctl``   W = 64        5,027     +41.2     +2.7    +470.6    +33.4           0  yes
+``slx_dbg``   W = 64        5,438    +444.2     +2.9    +548.0    +37.2           0  yes
+``slx_seq``   W = 64       21,797    +118.2     +0.2    +387.3    +33.5           0  yes
+============  ========  =========  ========  =======  ========  =======  ==========  ======
 
 Slacks are in picoseconds, and the instances include the tap, fill and hold
-buffer cells. The setup slack at BC (+360.5, +470.6, +548.0 and
-+387.3 ps) and the hold slack at WC (+43.0, +33.4, +37.2 and +33.5 ps) were
-also positive.
+buffer cells. ``slx_dma`` and ``slx_regs`` are placed at 30% utilization
+with a placement density of 0.40, the other units at 45% and 0.55. An earlier
+``slx_dma`` run at 45% was stopped for time with 1,678 violations left by
+the first pass of detailed routing. At 30% the first pass left 1,604, the
+first repair pass 185, and routing converged in 28 minutes on two threads.
+The unit carries 1,891 hold buffers.
 
 These checks fail or have not run:
 
-- ``check:pnr_slx_dma``: the run was stopped for time in detailed routing,
-  at the start of its first repair pass with 1,678 violations open. After
-  global routing the setup slack at WC was +190.4 ps and hold held its 5 ps
-  margin.
 - ``check:pnr_slx_regs``, ``check:pnr_slx_stage``, ``check:pnr_slx_ring``
   and ``check:pnr_slx_cpl`` have not run on these constraints. An earlier
   ``slx_regs`` run, with the reset minimum at 20 ps, was stopped after 80
