@@ -51,10 +51,9 @@ the canonical inverse, followed by an in-order completion record.
   each way. The core, the staging slot and the result slot are cleared after
   every secret job in a fixed number of cycles.
 
-This is not a release. No unit has been through the layout flow, the
-gate-level run shows an X on the AXI write valids, and `make ci` has not
-been shown to fit 60 minutes on two cores. `doc/known_issues.rst` lists
-everything that is missing or failing.
+This is not a release. The layout flow has not yet given a clean run of
+every unit, and the abort bound of the ordering harness has no passing
+proof. `doc/known_issues.rst` lists everything that is missing or failing.
 
 ## Layout
 
