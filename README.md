@@ -76,11 +76,11 @@ make.
 
 `make ci` must finish within 60 minutes on two cores. `.ci/run` on a clean
 clone with an empty HOME, pinned to two cores of an 8-core machine whose
-other cores ran a layout job (`taskset -c 0,1`, so `JOBS` is 2), took 52
-minutes (3,143 s) and passed 305 checks. Lint, the model and the unit tests
-took 5 minutes, the core vector runs 11, the top-level tests 23 (most of it
-the nine testbench builds), the coverage check and elaboration 1, the quick
-proofs 2 and the 38 mutant rows 11. `JOBS` defaults to the number of cores
+other cores ran layout jobs (`taskset -c 0,1`, so `JOBS` is 2), took 58
+minutes (3,494 s) and passed 307 checks, with little margin left. The
+top-level tests, most of it the nine testbench builds, take the largest
+share, followed by the core vector runs and the 38 mutant rows. `JOBS`
+defaults to the number of cores
 that `nproc` reports.
 
 | Target | What it runs |
@@ -157,7 +157,7 @@ and no result backpressure.
 | Abort ends within a bound, same harness | proved, depth stated | not met. The 36-cycle bound is not reached at depth 24, and no deeper or unbounded run finished | `make formal` |
 | Termination within the constant-time bound, W = 8 | proved, depth stated | PASS, bounded at depth 20 | `make formal` |
 | Constant-time cycle count independent of the data, W = 8 | proved | errors task PASS at depth 104; valid task stopped at step 89 of 104 | `make formal` |
-| Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.4% of lines (1,395 of 1,418), 97.1% of branches (969 of 998) | `make ci` (`make coverage`) |
+| Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.3% of lines (1,352 of 1,375), 97.0% of branches (968 of 998) | `make ci` (`make coverage`) |
 | Covergroup bins of the unit, core and top-level testbenches and RTL cover properties | every bin hit or excluded | 479 of 479, 2 excluded with their reasons | `make ci` (`make coverage`) |
 
 The constant-time bound study (`make nct`) runs every pair exhaustively up to
