@@ -436,14 +436,14 @@ these figures:
 =================================  ===================  ======
 Points                             Covered              Target
 =================================  ===================  ======
-Lines of ``rtl/``                  1,395 of 1,418       90%
-                                   (98.4%)
-Branches of ``rtl/``               969 of 998 (97.1%)   90%
+Lines of ``rtl/``                  1,352 of 1,375       90%
+                                   (98.3%)
+Branches of ``rtl/``               968 of 998 (97.0%)   90%
 Covergroup bins and RTL cover      479 of 479, and 2    all
 properties                         excluded
 =================================  ===================  ======
 
-The 52 missed lines and branches are listed in ``build/coverage/missed.txt``
+The 53 missed lines and branches are listed in ``build/coverage/missed.txt``
 after the run. Most of them are in ``slx_ctl`` (20), ``slx_seq`` (12) and
 ``slx_chk`` (8).
 
