@@ -291,8 +291,8 @@ Unit          Size      Instances  Setup WC  Hold BC  Setup BC  Hold WC  Router 
 ============  ========  =========  ========  =======  ========  =======  ==========  ======
 
 Slacks are in picoseconds, and the instances include the tap, fill and hold
-buffer cells. ``slx_dma`` and ``slx_regs`` are placed at 30% utilization
-with a placement density of 0.40, the other units at 45% and 0.55. An earlier
+buffer cells. ``slx_dma`` is placed at 30% utilization with a placement
+density of 0.40, the other units at 45% and 0.55. An earlier
 ``slx_dma`` run at 45% was stopped for time with 1,678 violations left by
 the first pass of detailed routing. At 30% the first pass left 1,604, the
 first repair pass 185, and routing converged in 28 minutes on two threads.
@@ -300,15 +300,34 @@ The unit carries 1,891 hold buffers.
 
 These checks fail or have not run:
 
-- ``check:pnr_slx_regs``, ``check:pnr_slx_stage``, ``check:pnr_slx_ring``
-  and ``check:pnr_slx_cpl`` have not run on these constraints. An earlier
-  ``slx_regs`` run, with the reset minimum at 20 ps, was stopped after 80
-  minutes of detailed routing with 4,104 violations open.
+- ``check:pnr_slx_regs``: setup fails at WC before routing. The doorbell and
+  completion-head checks take ``status_i`` of the written context through a
+  subtraction and a compare into ``write_ok``, which enables the context
+  configuration flops. With the 30% input delay this missed by 19.9 ps after
+  clock tree synthesis and by 50.2 to 74.8 ps at 1,257 endpoints during the
+  repair after global routing, at 30% utilization. The run was stopped there.
+  It needs an RTL change, for example checks on a registered copy of the
+  status. An earlier run at 45%, with the reset minimum at 20 ps, was
+  stopped after 80 minutes of detailed routing with 4,104 violations open.
+- ``check:pnr_slx_chk``: setup fails at WC from ``power_residue_i`` through
+  the rotation of the residue of g into ``port_ok_q``, by 116.9 ps after
+  clock tree synthesis and 156.4 ps after global routing (hold +5.7 ps). In
+  ``slx_core`` this input comes from a flop of ``slx_seq`` and meets the
+  clock, but the unit constraint gives it 30% of the period. The input is
+  fixed from dispatch on, so the rotated residue can be registered inside
+  ``slx_chk``. The first pass of detailed routing left 7,253 violations
+  after 32 minutes, and the run was stopped there.
+- ``check:pnr_slx_red``: detailed routing ran out of memory. After global
+  routing the setup slack at WC was +281.0 ps and the hold slack +6.4 ps,
+  with 36,084 instances. The first pass of detailed routing left 13,473
+  violations, and the router was killed by the kernel at 9.9 GB in its first
+  repair pass, after 61 minutes, while other runs shared the 24 GB of the
+  machine.
+- ``check:pnr_slx_cpl``, ``check:pnr_slx_stage``, ``check:pnr_slx_ring``
+  and ``check:pnr_slx_cpa`` have not finished.
 - ``slx_core`` at W = 64 is 74,156 cells, past the 60,000 cells that fill
   18 GB, so ``make pnr`` lays out its own units at W = 64 instead, each below
-  40,000 cells. ``slx_ctl``, ``slx_dbg`` and ``slx_seq`` have been laid
-  out. ``check:pnr_slx_cpa``, ``check:pnr_slx_chk`` and
-  ``check:pnr_slx_red`` have not run.
+  40,000 cells.
 
 ``make pnr`` ends with the gate-level run of ``slx_top`` at W = 128 with one
 core (``scripts/gate.sh``), on the netlist that ``syn/synth.sh`` writes. From
