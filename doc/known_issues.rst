@@ -323,8 +323,15 @@ These checks fail or have not run:
   violations, and the router was killed by the kernel at 9.9 GB in its first
   repair pass, after 61 minutes, while other runs shared the 24 GB of the
   machine.
-- ``check:pnr_slx_cpl``, ``check:pnr_slx_stage``, ``check:pnr_slx_ring``
-  and ``check:pnr_slx_cpa`` have not finished.
+- ``check:pnr_slx_cpl``: detailed routing did not finish. The unit is
+  38,736 cells with three register-file macros, and hold repair added 5,928
+  buffers. After global routing it had 46,288 instances at 50%
+  utilization, +34.5 ps setup slack at WC and +5.0 ps hold slack. The first
+  pass of detailed routing left 11,157 violations after 55 minutes, and the
+  run was stopped for time in the first repair pass at 8,558, after 1 hour
+  45 minutes of detailed routing and 12.7 GB of memory.
+- ``check:pnr_slx_stage``, ``check:pnr_slx_ring`` and ``check:pnr_slx_cpa``
+  have not finished.
 - ``slx_core`` at W = 64 is 74,156 cells, past the 60,000 cells that fill
   18 GB, so ``make pnr`` lays out its own units at W = 64 instead, each below
   40,000 cells.
