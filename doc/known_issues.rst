@@ -235,25 +235,24 @@ What the unit runs leave out:
   state flops of ``slx_red`` has at least +959.9 ps.
 
 The layout flow synthesizes each unit itself. Its cell counts, at the sizes
-of ``make pnr``, are below. ``slx_key``, ``slx_dma`` and the units of
-``slx_core`` were taken on the current RTL, the others on the RTL before the
-key unit and the debug window were merged. Every unit is below 40,000
-cells, so none is split further.
+of ``make pnr``, are below. ``slx_ring`` was taken on the RTL before the key
+unit and the debug window were merged, the others on the current RTL. Every
+unit is below 40,000 cells, so none is split further.
 
 =============  ===============  ========
 Unit           Size             Cells
 =============  ===============  ========
 ``slx_key``    one core         2,546
 ``slx_dma``    one core         8,370
-``slx_regs``   W = 128          12,889
-``slx_stage``  W = 128          13,300
+``slx_regs``   W = 128          12,961
+``slx_stage``  W = 128          13,809
 ``slx_ring``   W = 128          22,270
-``slx_cpl``    W = 128          35,418 and three 32 x 46 register files
+``slx_cpl``    W = 128          38,736 and three 32 x 46 register files
 ``slx_dbg``    W = 64           1,476
 ``slx_ctl``    W = 64           1,763
 ``slx_seq``    W = 64           6,794
 ``slx_cpa``    W = 64           15,695
-``slx_chk``    W = 64           29,025
+``slx_chk``    W = 64           30,072
 ``slx_red``    W = 64           36,126
 =============  ===============  ========
 
@@ -298,17 +297,21 @@ the first pass of detailed routing. At 30% the first pass left 1,604, the
 first repair pass 185, and routing converged in 28 minutes on two threads.
 The unit carries 1,891 hold buffers.
 
-These checks fail or have not run:
+The runs since ``slx_seq`` used the RTL at commit 3b21198. These checks
+fail or have not run:
 
 - ``check:pnr_slx_regs``: setup fails at WC before routing. The doorbell and
   completion-head checks take ``status_i`` of the written context through a
   subtraction and a compare into ``write_ok``, which enables the context
   configuration flops. With the 30% input delay this missed by 19.9 ps after
-  clock tree synthesis and by 50.2 to 74.8 ps at 1,257 endpoints during the
-  repair after global routing, at 30% utilization. The run was stopped there.
-  It needs an RTL change, for example checks on a registered copy of the
-  status. An earlier run at 45%, with the reset minimum at 20 ps, was
-  stopped after 80 minutes of detailed routing with 4,104 violations open.
+  clock tree synthesis in a run at 30% utilization, and by 50.2 to 74.8 ps
+  at 1,257 endpoints during the repair after global routing, where it was
+  stopped. A second run at 45% missed by 22.3 ps at 1,193 endpoints in the
+  repair after clock tree synthesis and was stopped for time. The floorplan
+  is therefore not the cause, and the unit needs an RTL change, for example
+  checks on a registered copy of the status. An earlier run at 45%, with the
+  reset minimum at 20 ps, was stopped after 80 minutes of detailed routing
+  with 4,104 violations open.
 - ``check:pnr_slx_chk``: setup fails at WC from ``power_residue_i`` through
   the rotation of the residue of g into ``port_ok_q``, by 116.9 ps after
   clock tree synthesis and 156.4 ps after global routing (hold +5.7 ps). In
@@ -316,7 +319,7 @@ These checks fail or have not run:
   clock, but the unit constraint gives it 30% of the period. The input is
   fixed from dispatch on, so the rotated residue can be registered inside
   ``slx_chk``. The first pass of detailed routing left 7,253 violations
-  after 32 minutes, and the run was stopped there.
+  after 32 minutes, and the run was stopped in the first repair pass.
 - ``check:pnr_slx_red``: detailed routing ran out of memory. After global
   routing the setup slack at WC was +281.0 ps and the hold slack +6.4 ps,
   with 36,084 instances. The first pass of detailed routing left 13,473
@@ -330,8 +333,21 @@ These checks fail or have not run:
   pass of detailed routing left 11,157 violations after 55 minutes, and the
   run was stopped for time in the first repair pass at 8,558, after 1 hour
   45 minutes of detailed routing and 12.7 GB of memory.
-- ``check:pnr_slx_stage``, ``check:pnr_slx_ring`` and ``check:pnr_slx_cpa``
-  have not finished.
+- ``check:pnr_slx_stage``: setup fails at WC on the path from ``abort_i``
+  through the choice of the key slot and the word count of its job to
+  ``key_req_words_o``. The path runs from an input to an output, so the two
+  port delays leave it 40% of the period. It missed by 11.6 ps after clock
+  tree synthesis and by 14.2 ps at two endpoints after global routing (hold
+  +5.2 ps). The unit is 13,809 cells with 2,975 hold buffers (17,940
+  instances). The first pass of detailed routing left 4,533 violations after
+  23 minutes, and the run was stopped for time in the first repair pass. The
+  unit needs an RTL change, for example a registered key request.
+- ``check:pnr_slx_cpa``: detailed routing did not finish. After global
+  routing the setup slack at WC was +151.8 ps and the hold slack +5.1 ps,
+  with 15,695 cells and 658 hold buffers (17,241 instances). The first pass
+  of detailed routing left 3,951 violations after 19 minutes, and the run
+  was stopped for time in the first repair pass at 2,952.
+- ``check:pnr_slx_ring`` has not run on these constraints, for lack of time.
 - ``slx_core`` at W = 64 is 74,156 cells, past the 60,000 cells that fill
   18 GB, so ``make pnr`` lays out its own units at W = 64 instead, each below
   40,000 cells.
