@@ -340,13 +340,14 @@ fail or have not run:
   tree synthesis and by 14.2 ps at two endpoints after global routing (hold
   +5.2 ps). The unit is 13,809 cells with 2,975 hold buffers (17,940
   instances). The first pass of detailed routing left 4,533 violations after
-  23 minutes, and the run was stopped for time in the first repair pass. The
-  unit needs an RTL change, for example a registered key request.
+  23 minutes, and the run was stopped for time in the first repair pass at
+  3,409. The unit needs an RTL change, for example a registered key
+  request.
 - ``check:pnr_slx_cpa``: detailed routing did not finish. After global
   routing the setup slack at WC was +151.8 ps and the hold slack +5.1 ps,
   with 15,695 cells and 658 hold buffers (17,241 instances). The first pass
   of detailed routing left 3,951 violations after 19 minutes, and the run
-  was stopped for time in the first repair pass at 2,952.
+  was stopped for time at 80% of the first repair pass, with 1,230 open.
 - ``check:pnr_slx_ring`` has not run on these constraints, for lack of time.
 - ``slx_core`` at W = 64 is 74,156 cells, past the 60,000 cells that fill
   18 GB, so ``make pnr`` lays out its own units at W = 64 instead, each below
