@@ -301,6 +301,16 @@ three ways:
   needs about 2,000 hold buffers, most of them on inputs that go straight
   into FIFO storage.
 
+The synthesis and layout runs above read the RTL before copied logic was
+folded in ``slx_red_bezout``, ``slx_ram_1r1w``, ``slx_dma_rd``,
+``slx_dma_wr``, ``slx_cpa``, ``slx_cpl``, ``slx_regs``, ``slx_chk``,
+``slx_seq`` and ``slx_ring``, and before the half-modulus of ``slx_ctl``
+became a shift. Each changed unit was shown equivalent to that RTL by the
+Yosys equivalence passes (``equiv_make``, ``equiv_simple -seq 2``,
+``equiv_induct``, ``equiv_status -assert``) at the ``make pnr`` parameters,
+so the figures stand for the current RTL. These proofs are not part of any
+make target.
+
 These runs completed, each with ``scripts/pnr.sh UNIT`` as the step of
 ``make pnr`` for the unit.
 
