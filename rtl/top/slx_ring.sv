@@ -31,6 +31,10 @@ module slx_ring
     input  logic     [NUM_CORES-1:0] disp_ready_i,
     input  logic     [NUM_CORES-1:0] core_halted_i,
 
+    input  logic     [NUM_CORES-1:0] cancel_valid_i,
+    input  slx_job_t [NUM_CORES-1:0] cancel_job_i,
+    output logic     [NUM_CORES-1:0] cancel_ready_o,
+
     output logic     err_valid_o,
     output slx_job_t err_job_o,
     input  logic     err_ready_i,
@@ -465,6 +469,11 @@ module slx_ring
       head_job.res_addr = '0;
     end
   end
+
+  // CANCELLED STAGED JOBS
+  logic unused_cancel;
+  assign cancel_ready_o = '0;
+  assign unused_cancel = ^{cancel_valid_i, cancel_job_i};
 
   // DISPATCH AND ERROR PATH
   // Both outputs load from the buffer head, so each leaves in fetch order. The target

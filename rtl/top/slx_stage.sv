@@ -21,6 +21,10 @@ module slx_stage
 
     input logic [NUM_CTX-1:0] abort_i,
 
+    output logic     cancel_valid_o,  // untaken job of an aborting context
+    output slx_job_t cancel_job_o,
+    input  logic     cancel_ready_i,
+
     output logic                    key_req_valid_o,
     output logic                    key_req_slot_o,
     output logic [     CtxBits-1:0] key_req_ctx_o,
@@ -144,6 +148,12 @@ module slx_stage
   logic take;
 
   assign abort_all = CtxMax'(abort_i);
+
+  // CANCEL PATH
+  logic unused_cancel_ready;
+  assign cancel_valid_o = 1'b0;
+  assign cancel_job_o = '0;
+  assign unused_cancel_ready = cancel_ready_i;
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin

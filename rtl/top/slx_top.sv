@@ -239,6 +239,9 @@ module slx_top
   logic                                                 err_valid;
   slx_job_t                                             err_job;
   logic                                                 err_ready;
+  logic                 [                NUM_CORES-1:0] cancel_valid;
+  slx_job_t             [                NUM_CORES-1:0] cancel_job;
+  logic                 [                NUM_CORES-1:0] cancel_ready;
 
   logic            [   NUM_CORES-1:0]                   disp_valid;
   slx_job_t                                             disp_job;
@@ -333,6 +336,9 @@ module slx_top
       .disp_job_o          (disp_job),
       .disp_ready_i        (disp_ready),
       .core_halted_i       (core_halted),
+      .cancel_valid_i      (cancel_valid),
+      .cancel_job_i        (cancel_job),
+      .cancel_ready_o      (cancel_ready),
       .err_valid_o         (err_valid),
       .err_job_o           (err_job),
       .err_ready_i         (err_ready),
@@ -390,6 +396,9 @@ module slx_top
         .disp_job_i        (disp_job),
         .disp_ready_o      (disp_ready[core]),
         .abort_i           (abort),
+        .cancel_valid_o    (cancel_valid[core]),
+        .cancel_job_o      (cancel_job[core]),
+        .cancel_ready_i    (cancel_ready[core]),
         .key_req_valid_o   (stage_key_valid[core]),
         .key_req_slot_o    (stage_key_slot[core]),
         .key_req_ctx_o     (stage_key_ctx[core]),
