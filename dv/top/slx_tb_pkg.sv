@@ -71,6 +71,25 @@ package slx_tb_pkg;
     $display("[%0d] %s", slx_tb_cycle, message);
   endfunction
 
+  // ZEROIZATION WATCH
+  // The testbench module samples the slot storage of every core from the arm
+  // request to the first AW of a record in [low, high).
+  localparam int unsigned ZeroStageBanks = 8;  // two slots, two operands, two halves
+  localparam int unsigned ZeroResultBanks = 4;  // two slots, two banks
+
+  bit slx_tb_zero_arm;
+  bit slx_tb_zero_watching;
+  bit slx_tb_zero_done;
+  bit [63:0] slx_tb_zero_low;
+  bit [63:0] slx_tb_zero_high;
+  longint unsigned slx_tb_zero_cycle;  // edge of the record AW
+  bit [CoresMax*ZeroStageBanks-1:0] slx_tb_zero_stage_clear;  // zero at the record
+  bit [CoresMax*ZeroStageBanks-1:0] slx_tb_zero_stage_moved;  // differs from the arm snapshot at the record
+  bit [CoresMax*ZeroStageBanks-1:0] slx_tb_zero_stage_touched;  // differed at some edge of the watch
+  bit [CoresMax*ZeroResultBanks-1:0] slx_tb_zero_result_clear;
+  bit [CoresMax*ZeroResultBanks-1:0] slx_tb_zero_result_moved;
+  bit [CoresMax*ZeroResultBanks-1:0] slx_tb_zero_result_touched;
+
   // COVERAGE EVENTS
   // The classes queue what they see, and the covergroups of the top module
   // sample the queue once a cycle.

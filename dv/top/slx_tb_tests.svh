@@ -1,5 +1,7 @@
 // Top-level tests, selected by name
 
+typedef class slx_tb_zero_tests;
+
 class slx_tb_tests;
 
   slx_tb_env env;
@@ -45,6 +47,10 @@ class slx_tb_tests;
       end
       "debug_step", "debug_halt_resume", "debug_refused", "debug_secret", "debug_permission", "debug_reset":
       slx_tb_dbg_run(env, ctl, rng.next32(), name);
+      "zeroize": begin
+        slx_tb_zero_tests zero_tests = new(env, ctl, rng.next32());
+        zero_tests.test_zeroize();
+      end
       "irq": test_irq();
       "irq_race": test_irq_race();
       "reorder": test_reorder();
@@ -1261,3 +1267,4 @@ class slx_tb_tests;
 endclass
 
 `include "slx_tb_key_tests.svh"
+`include "slx_tb_zero_tests.svh"

@@ -160,6 +160,7 @@ module tb_slx_top #(
   end
 
   `include "slx_tb_cover.svh"
+  `include "slx_tb_zero.svh"
 
   // TEST
   longint unsigned watchdog;

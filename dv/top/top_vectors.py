@@ -200,6 +200,23 @@ def set_key_result_id(rng, W):
     return with_plain(rng, W, [first, first, second, second])
 
 
+def set_zeroize(rng, W):
+    pad = 64 * ((W + 63) // 64)
+    A, B = random_pair(rng, W)
+    k = random_operand(rng, W - 2)
+    n = random_operand(rng, W - 2) | 1
+    jobs = [
+        (OP_XGCD, 0, W, A, B),
+        (OP_INV, 1, W, random_operand(rng, W), random_operand(rng, W) | 1),
+        (OP_XGCD, 0, W, random_operand(rng, W - 3) << 2, random_operand(rng, W - 1) << 1),
+        (OP_XGCD, 1, W, A, 0),
+        (OP_INV, 0, W, 3 * k, 3 * n),
+        (OP_XGCD, 1, W, A | 1 << (pad - 1), B),
+        (OP_XGCD, 1, W, B, A),
+    ]
+    return jobs + random_jobs(rng, W, 2 * len(jobs), ct=0, vary_width=False)
+
+
 SETS = {
     "smoke": set_smoke,
     "directed": set_directed,
@@ -223,6 +240,7 @@ SETS = {
     "key_halt_race": lambda rng, W: with_plain(rng, W, jobs_at(rng, W, 160, ct=0)),
     "key_withdraw": lambda rng, W: with_plain(rng, W, jobs_at(rng, W, 4, ct=0)),
     "irq_race": lambda rng, W: random_jobs(rng, W, 80, ct=0),
+    "zeroize": set_zeroize,
 }
 
 

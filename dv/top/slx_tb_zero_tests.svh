@@ -1,0 +1,215 @@
+// Top-level test of the zeroization after secret jobs
+
+class slx_tb_zero_tests extends slx_tb_key_tests;
+
+  localparam int unsigned SECRET_JOBS = 7;  // the secret part of the zeroize vector set
+
+  slx_tb_dbg_tests debug;
+  slx_tb_dbg dbg;
+  int unsigned probes_on_secret_core;
+
+  function new(slx_tb_env env, virtual slx_tb_ctl_if ctl, int unsigned seed);
+    super.new(env, ctl, seed);
+    debug = new(env, ctl, seed * 3 + 1);
+    dbg   = debug.dbg;
+  endfunction
+
+  // MODEL START STATE
+  function int unsigned bit_length(slx_tb_big_t value);
+    for (int i = $bits(slx_tb_big_t) - 1; i >= 0; i--) if (value[i]) return i + 1;
+    return 0;
+  endfunction
+
+  // State of a job halted before its first update, from the start state of the algorithm.
+  function slx_tb_dbg_state start_state(slx_tb_job job);
+    slx_tb_dbg_state state = new();
+    slx_tb_big_t a0;
+    slx_tb_big_t b0;
+    int delta;
+    dbg.operands(job, a0, b0);
+    delta = int'(bit_length(a0)) - int'(bit_length(b0));
+    state.value[DBG_A] = a0;
+    state.value[DBG_B] = b0;
+    state.value[DBG_U] = 1;
+    state.value[DBG_Y] = 0;
+    state.value[DBG_M] = 0;
+    state.value[DBG_N] = 1;
+    state.value[DBG_DELTA] = delta < 0 ? -slx_tb_big_t'(-delta) : slx_tb_big_t'(delta);
+    state.count = 0;
+    state.job = dbg.job_word(job);
+    return state;
+  endfunction
+
+  // DEBUG WINDOW
+  // Read of a core halted before the first update of a public job, against the start state.
+  task check_halted(int unsigned core, slx_tb_job job, string where);
+    slx_tb_dbg_state state;
+    slx_tb_dbg_state expected = start_state(job);
+    dbg.readout(core, state);
+    if (state.refused) slx_tb_error($sformatf("%s: readout of core %0d refused", where, core));
+    if (state.job != expected.job)
+      slx_tb_error($sformatf("%s: job register %h, expected %h", where, state.job, expected.job));
+    void'(dbg.same(state, expected, where));
+    dbg.check_extension(expected, where);
+  endtask
+
+  // The core that holds the secret job, found by the DBG_CTRL write that it refuses.
+  task find_secret_core(int public_core, string where, output int found);
+    int resp;
+    found = -1;
+    for (int unsigned core = 0; core < env.num_cores; core++) begin
+      if (core == public_core) continue;
+      lite.write(REG_DBG_CTRL, {26'h0, core[1:0], 4'b0000}, resp);
+      if (resp == RESP_SLVERR && found < 0) found = core;
+      else if (resp == RESP_SLVERR)
+        slx_tb_error($sformatf("%s: cores %0d and %0d both refuse debug", where, found, core));
+      else if (resp != RESP_OKAY)
+        slx_tb_error($sformatf("%s: DBG_CTRL write for core %0d answered %0d", where, core, resp));
+    end
+    if (found < 0) slx_tb_error($sformatf("%s: no core refuses debug while the secret job is staged", where));
+  endtask
+
+  // After the record the window answers for the core again. It is idle, so
+  // every data read is refused and returns zero.
+  task check_idle(int unsigned core, string where);
+    bit [31:0] value;
+    bit [31:0] data;
+    int resp;
+    lite.write(REG_DBG_CTRL, {26'h0, core[1:0], 4'b0000}, resp);
+    if (resp != RESP_OKAY) slx_tb_error($sformatf("%s: DBG_CTRL write for core %0d answered %0d", where, core, resp));
+    lite.read(REG_DBG_STATUS, value, resp);
+    if (resp != RESP_OKAY || value[1:0] != 2'b10 || value[7:4] != 4'd1)
+      slx_tb_error($sformatf(
+                   "%s: DBG_STATUS of core %0d reads %h (%0d), expected permitted and IDLE", where, core, value, resp));
+    for (int unsigned code = 0; code <= DBG_JOB; code++) begin
+      dbg.read_word(code, 0, data, resp);
+      if (resp != RESP_SLVERR || data != 0)
+        slx_tb_error($sformatf("%s: register %0d of idle core %0d reads %h (%0d)", where, code, core, data, resp));
+    end
+  endtask
+
+  // SLOT STORAGE
+  // Every bank is clear at the record or holds what it held before the job.
+  // A bank the job wrote must therefore have been cleared.
+  function void check_storage(slx_tb_key_plan plan, string where);
+    int unsigned stage_touched = 0;
+    int unsigned result_touched = 0;
+    for (int unsigned i = 0; i < env.num_cores * ZeroStageBanks; i++) begin
+      if (slx_tb_zero_stage_touched[i]) stage_touched++;
+      if (slx_tb_zero_stage_moved[i] && !slx_tb_zero_stage_clear[i])
+        slx_tb_error(
+            $sformatf(
+            "%s: staging bank %0d of core %0d holds data at the record", where, i % ZeroStageBanks, i / ZeroStageBanks
+            ));
+    end
+    for (int unsigned i = 0; i < env.num_cores * ZeroResultBanks; i++) begin
+      if (slx_tb_zero_result_touched[i]) result_touched++;
+      if (slx_tb_zero_result_moved[i] && !slx_tb_zero_result_clear[i])
+        slx_tb_error(
+            $sformatf(
+            "%s: result bank %0d of core %0d holds data at the record", where, i % ZeroResultBanks, i / ZeroResultBanks
+            ));
+    end
+
+    // the watch saw the job pass through the storage
+    if (stage_touched == 0) slx_tb_error($sformatf("%s: no staging bank changed during the job", where));
+    if (plan.mode == KEY_SERVE && plan.status == ST_DONE && result_touched == 0)
+      slx_tb_error($sformatf("%s: no result bank changed during the job", where));
+    slx_tb_note($sformatf(
+                "%s: record AW at %0d, %0d staging and %0d result banks written and cleared",
+                where,
+                slx_tb_zero_cycle,
+                stage_touched,
+                result_touched
+                ));
+  endfunction
+
+  // ONE SECRET JOB
+  task zero_round(slx_tb_key_plan plan, string where);
+    slx_tb_job beside;
+    slx_tb_job probe;
+    int public_core = -1;
+    int secret_core = -1;
+    int probe_core;
+    longint unsigned start;
+
+    // public job halted on another core
+    if (env.num_cores > 1) begin
+      beside = plain("beside");
+      debug.hold_job(1, beside, public_core);
+      if (public_core >= 0) check_halted(public_core, beside, $sformatf("%s, public job before", where));
+    end
+
+    // secret job with the storage watched up to its record
+    slx_tb_zero_low  = env.ctx[0].cq_base;
+    slx_tb_zero_high = env.ctx[0].cq_base + 16 * env.ctx[0].cq_size();
+    slx_tb_zero_arm  = 1'b1;
+    cycles(2);
+    env.submit(0, plan.job);
+    wait_request(plan);
+    find_secret_core(public_core, where, secret_core);
+    if (public_core >= 0) check_halted(public_core, beside, $sformatf("%s, public job beside", where));
+
+    start = slx_tb_cycle;
+    while ((plan.job.record_cycle == 0 || !slx_tb_zero_done) && slx_tb_cycle - start < 100000) cycles(1);
+    if (!slx_tb_zero_done) begin
+      slx_tb_error($sformatf("%s: no record write within 100000 cycles", where));
+      slx_tb_zero_watching = 1'b0;
+    end else begin
+      check_storage(plan, where);
+    end
+    if (secret_core >= 0) check_idle(secret_core, where);
+
+    if (public_core >= 0) dbg.halt(public_core, 0);
+    env.wait_all(100000);
+
+    // a public job halted right after the secret one, on the same core where the dispatch allows it
+    probe = plain("probe");
+    debug.hold_job(1, probe, probe_core);
+    if (probe_core >= 0) begin
+      check_halted(probe_core, probe, $sformatf("%s, next public job", where));
+      if (probe_core == secret_core) probes_on_secret_core++;
+      dbg.halt(probe_core, 0);
+    end
+    env.wait_all(100000);
+  endtask
+
+  // TEST
+  task test_zeroize();
+    slx_tb_key_plan plan;
+    bit [31:0] value;
+    while (plain_vectors.size() < 2 * SECRET_JOBS && env.vectors.size() > SECRET_JOBS)
+      plain_vectors.push_front(env.vectors.pop_back());
+    if (env.num_ctx < 2) begin
+      slx_tb_error("zeroize needs two contexts");
+      return;
+    end
+    mem.set_latency(10, 30);
+    key.set_latency(150, 250);
+    ctl.debug_en = 1'b1;
+    wait_ready();
+    env.setup(0);
+    env.setup(1);
+    lite.read_ok(REG_STATUS, value);
+    if (value[3:1] != 3'b011) slx_tb_error($sformatf("zeroize: STATUS %h, expected strap set and lock clear", value));
+
+    for (int unsigned i = 0; env.vectors.size() != 0; i++) begin
+      string where;
+      if (i == SECRET_JOBS - 2) begin
+        plan  = secret("secret", KEY_ERROR_STOP, 1);
+        where = $sformatf("zeroize %0d, key error", i);
+      end else begin
+        plan  = secret("secret");
+        where = $sformatf("zeroize %0d, %s", i, plan.job.describe());
+      end
+      zero_round(plan, where);
+    end
+    slx_tb_note(
+        $sformatf(
+        "zeroize: %0d of %0d next public jobs ran on the core of the secret job", probes_on_secret_core, SECRET_JOBS));
+    ctl.debug_en = 1'b0;
+    env.finish();
+    key.finish();
+  endtask
+
+endclass
