@@ -59,9 +59,12 @@ Testbench
   high afterwards.
 - The interrupt model of ``irq`` applies the coalescing rule of the
   interface specification to the record write responses seen on the bus.
-  Every enabled event must raise ``irq_o`` within the window the
-  specification gives, and every rise must belong to an event. A handler
-  reads IRQ_STATUS, clears the enabled bits and expects ``irq_o`` to fall.
+  Every enabled event must raise ``irq_o`` in exactly the cycle that the
+  specification gives for it, counted from the B handshake of the record
+  (or of the first unreported record, for the timer) or from the AXI4-Lite
+  write handshake, and every rise must belong to an event. A handler reads
+  IRQ_STATUS, clears the enabled bits and expects ``irq_o`` to fall in
+  exactly the cycle after the write is performed.
 
 Expected values come from the Python reference model. ``dv/top/top_vectors.py``
 writes the job set of a test as a vector file before the run and checks every
@@ -112,11 +115,15 @@ Secret constant-time timing (finding 5)            key_ct           zero, not in
 Debug permission with secret jobs (finding 7)      key_debug        every slot secret, halt then a secret job
 Stale key word on a reissued ID                    key_stale        timeout and abort, word in the packet's last cycle
 Halt against secret dispatch                       key_halt_race    halt offset swept over doorbell to key request
-Interrupt coalescing by count and timeout          irq              count 0 and 1, timeout 0, count first, timer first
+Interrupt coalescing by count and timeout          irq              count 0 and 1, timeout 0, count first, timer first,
+                                                                    every irq_o edge to the cycle
 Interrupt flag, mask, W1C and error bit            irq              flag restarts the count, rejected job counts, mask, error
 IRQ_STATUS clear against a completion event        irq_race         response 20 cycles before to 3 after the clear, enabled
-                                                                    and masked, meeting offset from the irq_o delays
-Records of one context reordered across cores      reorder          long constant-time job, short jobs on the other core
+                                                                    and masked, irq_o checked in every cycle of the trial
+Records of one context reordered across cores      reorder          long constant-time job, short jobs on the other core,
+                                                                    irq_o exactly 3 cycles after the last record
+Zeroization after secret jobs                      zeroize          DONE, zero operand, not invertible, key error, both
+                                                                    modes, beside a halted public job, slots at the record
 =================================================  ===============  ==========================================================
 
 The cover points are covergroups in ``dv/top/slx_tb_cover.svh``, with
@@ -149,16 +156,38 @@ Three tests check orderings of the interface specification at the ports:
   the memory holds the write response of the next record of that context.
   It releases the response at an offset of -20 to +3 cycles from the edge
   that accepts an IRQ_STATUS write clearing the bit, one offset per run, and
-  at every third offset again with the bit masked. COAL_COUNT is 1. At an
-  offset of 0 or more the bit must read 1 after the write, and below -16 it
-  must read 0. irq_o must then equal the bit and the mask, it may fall only
-  after the clear is accepted (within 16 cycles when the bit ends clear), and
-  it may rise only 1 to 16 cycles after the response. The test also takes
-  the delay from the clear's acceptance to the fall of irq_o and from the
-  response to its rise. Each must be one fixed value, and their difference
-  gives the offset at which the clear and the event act in the same cycle,
-  since both reach irq_o through IRQ_STATUS. At that offset the bit must
-  stay set and irq_o must not fall.
+  at every third offset again with the bit masked. COAL_COUNT is 1. The
+  offset is counted between the edges that close the two handshakes, so the
+  specification's rule ``b >= t - 1`` reads as an offset of -1 or more, and
+  the bit must read 1 after the write exactly then. In every cycle of the
+  trial ``irq_o`` must be high before the clear takes effect (two cycles
+  after the write handshake), and afterwards exactly when the bit is kept
+  and the event has reached it (three cycles after the response). The
+  measured delays to the fall and to the rise must be those two values, and
+  at the offset where they meet the bit must stay set and ``irq_o`` must
+  not fall.
+- In ``zeroize`` the strap is set and the lock is clear. Each secret job of
+  context 0 runs while, with two or more cores, a public job of context 1 is
+  halted before its first update on another core. The testbench reads the
+  slot storage of every core by hierarchy, with the paths kept in
+  ``dv/top/slx_tb_zero_paths.svh``. In the cycle in which the secret job's
+  record address is first valid on AW, every staging and result bank must be
+  zero or hold what it held before the job, and the job must have changed at
+  least one staging bank (and one result bank for a DONE job). The core of the
+  secret job is the one that refuses a DBG_CTRL write while the job is staged.
+  After the record, that core must answer the debug window again, read IDLE,
+  and answer a DBG_DATA read of every register with SLVERR and zero data. The
+  halted public job must read back its start state before and during the
+  secret job. A public job is then halted before its first update and read
+  against the start state of the reduction algorithm note, words above the
+  value included.
+
+The debug window reads a core only while it is halted in ITER, so the
+registers of an idle core cannot be read after a secret job. We see them
+instead through the next public job halted before its first update. With one
+core that job always runs on the core of the secret job. With two cores the
+dispatch places it on the other core in every round, so the two-core runs
+read the secret job's core only through the refused data reads.
 
 ``dv/top/tests.list`` holds one run per line as the test name, the build
 width and, for ``reorder``, the least number of cores. Every line runs with
@@ -169,6 +198,7 @@ and ``reorder`` run at W = 256 only. The key tests run at W = 64, and ``key_basi
 ``key_framing``, ``key_abort``, ``key_reset_sweep``, ``key_slverr`` and
 ``key_ct`` run again at W = 256, where ``key_basic`` and ``key_ct`` add a
 declared width of 200 so that bits above w fit in the operand words.
+``zeroize`` runs at W = 64 and 256.
 
 Builds
 ------

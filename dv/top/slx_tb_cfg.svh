@@ -49,7 +49,7 @@
     ctx0.ring();
     ctx1.ring();
     env.wait_all(400000);
-    cycles(4 * IrqLatency);
+    cycles(4 * IrqSettle);
 
     // results finished ahead of the long job's record
     foreach (short_jobs[j]) begin
@@ -84,8 +84,13 @@
         last_record = mem.log[i].cycle;
     if (irq_rises.size() != 1)
       slx_tb_error($sformatf("reorder: %0d irq_o rises, expected one after the last record", irq_rises.size()));
-    else if (irq_rises[0] < last_record + 1 || irq_rises[0] > last_record + IrqLatency)
-      slx_tb_error($sformatf("reorder: irq_o rose at %0d, last record response at %0d", irq_rises[0], last_record));
+    else if (irq_rises[0] != last_record + IrqRecordDelay)
+      slx_tb_error($sformatf(
+                   "reorder: irq_o rose at %0d, expected %0d after the last record response at %0d",
+                   irq_rises[0],
+                   last_record + IrqRecordDelay,
+                   last_record
+                   ));
     lite.expect_read(REG_IRQ_STATUS, 32'h1);
     lite.write_ok(REG_IRQ_MASK, 32'h0);
     lite.write_ok(REG_IRQ_STATUS, 32'h1);

@@ -1,5 +1,10 @@
   // INTERRUPT COALESCING
-  localparam int unsigned IrqLatency = 16;  // cycles from an event to irq_o
+  // Edges from the edge that closes an event's handshake to the edge after
+  // which irq_o has its new value.
+  localparam int unsigned IrqRecordDelay = 2;  // record B handshake, also for the timer
+  localparam int unsigned IrqWriteDelay = 1;  // IRQ_STATUS or IRQ_MASK write
+  localparam int unsigned IrqRefusedDelay = 3;  // refused SQ_TAIL or CQ_HEAD write
+  localparam int unsigned IrqSettle = 16;  // quiet cycles between the events of a phase
 
   typedef struct {
     longint unsigned cycle;
@@ -17,23 +22,27 @@
   irq_event_t irq_due[$];
   bit [31:0] irq_status_model = 0;
   longint unsigned irq_rises[$];
+  longint unsigned irq_falls[$];
   bit [31:0] irq_taken[$];  // IRQ_STATUS read by the handler after each rise
   bit irq_handler_on = 0;
 
-  // Every rising edge of irq_o, by the clock edge after which it is high.
+  // Every edge of irq_o, by the clock edge after which it has its new value.
   task watch_irq();
     bit last = 0;
     forever begin
       @(negedge ctl.clk);
       if ($isunknown(ctl.irq) && ctl.rst_n) slx_tb_error("irq_o unknown outside reset");
       if (ctl.irq === 1'b1 && !last) irq_rises.push_back(slx_tb_cycle);
+      if (ctl.irq !== 1'b1 && last) irq_falls.push_back(slx_tb_cycle);
       last = ctl.irq === 1'b1;
     end
   endtask
 
-  // Reads IRQ_STATUS, clears the enabled bits and expects irq_o to drop.
+  // Reads IRQ_STATUS, clears the enabled bits and expects irq_o to fall in
+  // exactly the cycle in which the write's B rises.
   task serve_irq();
     bit [31:0] status;
+    longint unsigned fall;
     forever begin
       @(negedge ctl.clk);
       if (!irq_handler_on || ctl.irq !== 1'b1) continue;
@@ -43,29 +52,38 @@
         slx_tb_error($sformatf("irq_o high with IRQ_STATUS %h, mask %h", status, irq_enable));
       lite.write_ok(REG_IRQ_STATUS, status & irq_enable);
       irq_status_model &= ~(status & irq_enable);
-      while (ctl.irq === 1'b1 && slx_tb_cycle < lite.write_cycle + IrqLatency) @(negedge ctl.clk);
-      if (ctl.irq === 1'b1)
-        slx_tb_error($sformatf("irq_o still high %0d cycles after IRQ_STATUS was cleared", IrqLatency));
+      fall = lite.write_cycle + IrqWriteDelay;
+      while (slx_tb_cycle < fall + 1) @(negedge ctl.clk);
+      if (irq_falls.size() == 0 || irq_falls[$] != fall)
+        slx_tb_error($sformatf(
+                     "irq_o fell at %0d, expected %0d after the IRQ_STATUS clear accepted at %0d",
+                     irq_falls.size() != 0 ? irq_falls[$] : 0,
+                     fall,
+                     lite.write_cycle
+                     ));
     end
   endtask
 
   // MODEL OF THE RULE
+  // An event is kept with the edge after which irq_o must be high for it.
   function void raise(int unsigned bit_index, longint unsigned cycle);
     irq_due.push_back('{cycle, bit_index, irq_enable[bit_index]});
     irq_status_model[bit_index] = 1'b1;
     if (bit_index < 16) coal_pending[bit_index] = 0;
   endfunction
 
-  function void coal_timers(longint unsigned now);
+  // A timer reports every record up to C edges after the first, so it fires
+  // once the records up to that edge are known.
+  function void coal_timers(longint unsigned known);
     if (coal_timeout == 0) return;
     for (int unsigned c = 0; c < env.num_ctx; c++)
-    if (coal_pending[c] != 0 && coal_first[c] + coal_timeout <= now) begin
+    if (coal_pending[c] != 0 && coal_first[c] + coal_timeout <= known) begin
       slx_tb_cover_note(COVER_IRQ, 2, coal_limit, coal_timeout, irq_enable[c]);
-      raise(c, coal_first[c] + coal_timeout);
+      raise(c, coal_first[c] + coal_timeout + IrqRecordDelay);
     end
   endfunction
 
-  // Applies the rule to the record responses logged up to the given cycle.
+  // Applies the rule to the record responses logged up to the given edge.
   function void coalesce_until(longint unsigned now);
     while (coal_log < mem.log.size() && mem.log[coal_log].cycle <= now) begin
       slx_tb_access_t entry = mem.log[coal_log];
@@ -73,24 +91,23 @@
       if (entry.kind != ACC_B) continue;
       for (int unsigned c = 0; c < env.num_ctx; c++) begin
         slx_tb_ctx context_model = env.ctx[c];
-        longint unsigned expiry = coal_first[c] + coal_timeout;
         bit flag;
         if (!context_model.active || entry.addr < context_model.cq_base ||
             entry.addr >= context_model.cq_base + 16 * context_model.cq_size())
           continue;
-        if (coal_timeout != 0 && coal_pending[c] != 0 && entry.cycle + IrqLatency > expiry &&
-            entry.cycle < expiry + IrqLatency)
-          slx_tb_error(
-              $sformatf(
-              "ctx %0d record response at %0d too close to the timer expiry at %0d to predict", c, entry.cycle, expiry
-              ));
-        coal_timers(entry.cycle);
+        coal_timers(entry.cycle - 1);
         flag = coal_flags[c].size() != 0 ? coal_flags[c].pop_front() : 1'b0;
+
+        // a record write answered with an error sets the error bit and does not count
+        if (entry.resp != RESP_OKAY) begin
+          raise(16 + c, entry.cycle + IrqRecordDelay);
+          continue;
+        end
         coal_pending[c]++;
         if (coal_pending[c] == 1) coal_first[c] = entry.cycle;
         if (flag || coal_pending[c] >= coal_limit) begin
           slx_tb_cover_note(COVER_IRQ, flag ? 1 : 0, coal_limit, coal_timeout, irq_enable[c]);
-          raise(c, entry.cycle);
+          raise(c, entry.cycle + IrqRecordDelay);
         end
       end
     end
@@ -129,18 +146,17 @@
       env.submit(c, job, one_by_one);
       if (one_by_one) begin
         env.wait_all(100000);
-        cycles(4 * IrqLatency);
+        cycles(4 * IrqSettle);
       end
     end
     if (!one_by_one) env.ctx[c].ring();
   endtask
 
   // Waits for every record and for settle more cycles, then matches the rises of
-  // irq_o with the enabled events of the model, one for one.
-  task irq_check(string phase, int unsigned settle = 4 * IrqLatency);
+  // irq_o with the enabled events of the model, one for one and to the cycle.
+  task irq_check(string phase, int unsigned settle = 4 * IrqSettle);
     bit [31:0] status;
     int unsigned matched = 0;
-    longint unsigned slowest = 0;
     env.wait_all(100000);
     cycles(settle);
     coalesce_until(slx_tb_cycle - 1);
@@ -151,14 +167,13 @@
                      ));
         continue;
       end
-      if (irq_rises[matched] < irq_due[i].cycle + 1 || irq_rises[matched] > irq_due[i].cycle + IrqLatency)
+      if (irq_rises[matched] != irq_due[i].cycle)
         slx_tb_error($sformatf(
-                     "%s: irq_o rose at %0d for bit %0d due at %0d, allowed 1 to %0d cycles after",
+                     "%s: irq_o rose at %0d for bit %0d, expected at %0d",
                      phase,
                      irq_rises[matched],
                      irq_due[i].bit_index,
-                     irq_due[i].cycle,
-                     IrqLatency
+                     irq_due[i].cycle
                      ));
       else if (matched < irq_taken.size() && !irq_taken[matched][irq_due[i].bit_index])
         slx_tb_error($sformatf(
@@ -168,7 +183,6 @@
                      irq_rises[matched],
                      irq_due[i].bit_index
                      ));
-      else if (irq_rises[matched] - irq_due[i].cycle > slowest) slowest = irq_rises[matched] - irq_due[i].cycle;
       matched++;
     end
     for (int unsigned i = matched; i < irq_rises.size(); i++)
@@ -176,11 +190,10 @@
     lite.read_ok(REG_IRQ_STATUS, status);
     if (status != irq_status_model)
       slx_tb_error($sformatf("%s: IRQ_STATUS %h, expected %h", phase, status, irq_status_model));
-    slx_tb_note($sformatf(
-                "%s: %0d events, %0d irq_o rises, slowest %0d cycles", phase, irq_due.size(), irq_rises.size(), slowest
-                ));
+    slx_tb_note($sformatf("%s: %0d events, %0d irq_o rises", phase, irq_due.size(), irq_rises.size()));
     irq_due.delete();
     irq_rises.delete();
+    irq_falls.delete();
     irq_taken.delete();
   endtask
 
@@ -219,14 +232,14 @@
     // count reached first, and the event restarts the timer
     set_coalescing(3, 3000);
     irq_jobs(0, 3);
-    irq_check("count before timeout", 3000 + 4 * IrqLatency);
+    irq_check("count before timeout", 3000 + 4 * IrqSettle);
 
     // timer first, then a lone record on a fresh timer
     set_coalescing(8, 1500);
     irq_jobs(0, 2);
-    irq_check("timeout before count", 1500 + 4 * IrqLatency);
+    irq_check("timeout before count", 1500 + 4 * IrqSettle);
     irq_jobs(0, 1);
-    irq_check("timeout of one record", 1500 + 4 * IrqLatency);
+    irq_check("timeout of one record", 1500 + 4 * IrqSettle);
 
     // a timeout of 0 waits for the count
     set_coalescing(3, 0);
@@ -275,14 +288,14 @@
     irq_status_model[1] = 1'b0;
     lite.expect_read(REG_IRQ_STATUS, 32'h1);
     set_irq_mask(32'h1);
-    irq_due.push_back('{lite.write_cycle, 0, 1'b1});
+    irq_due.push_back('{lite.write_cycle + IrqWriteDelay, 0, 1'b1});
     irq_check("mask set on a pending bit");
 
     // a context error sets its bit at once, whatever the coalescing
     set_coalescing(255, 0);
     set_irq_mask(32'h1 << 17);
     lite.write_refused(env.ctx[1].addr(REG_SQ_TAIL), 2 * env.ctx[1].sq_size());
-    irq_due.push_back('{lite.write_cycle, 17, 1'b1});
+    irq_due.push_back('{lite.write_cycle + IrqRefusedDelay, 17, 1'b1});
     irq_status_model[17] = 1'b1;
     irq_check("error bit");
     env.ctx[1].expect_state(CTX_ERROR);

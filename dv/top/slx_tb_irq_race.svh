@@ -52,6 +52,7 @@
     int unsigned log_start;
     int seen;
     int resp;
+    bit kept;
     bit written = 0;
     string where;
     string mode = "enabled";
@@ -63,7 +64,7 @@
     if (!status[0]) begin
       env.submit(0, env.take("irq_race primer"));
       race_drain(0);
-      cycles(2 * IrqLatency);
+      cycles(2 * IrqSettle);
       lite.expect_read(REG_IRQ_STATUS, 32'h1);
     end
     if ((ctl.irq === 1'b1) != enabled)
@@ -102,7 +103,7 @@
           @(negedge ctl.clk);
           trace.push_back(ctl.irq === 1'b1);
           if (written && response == 0) response = race_response(log_start, low, high);
-          settled = (accept > response ? accept : response) + IrqLatency + 4;
+          settled = (accept > response ? accept : response) + IrqSettle + 4;
           if (written && response != 0 && slx_tb_cycle >= settled) break;
           if (slx_tb_cycle > base + 400) break;
         end
@@ -120,10 +121,12 @@
     where = $sformatf("irq_race offset %0d (%s)", seen, mode);
     if (seen != offset) slx_tb_error($sformatf("%s: planned offset %0d", where, offset));
 
-    // outcome of the bit
-    if (seen >= 0 && !status[0]) slx_tb_error($sformatf("%s: event lost, IRQ_STATUS %h", where, status));
-    if (seen < -int'(IrqLatency) && status[0])
-      slx_tb_error($sformatf("%s: bit not cleared, IRQ_STATUS %h", where, status));
+    // The event sets the bit IrqRecordDelay edges after its response and the
+    // clear takes effect IrqWriteDelay edges after its acceptance. The event
+    // wins from the edge of the clear on.
+    kept = seen + int'(IrqRecordDelay) >= int'(IrqWriteDelay);
+    if (kept && !status[0]) slx_tb_error($sformatf("%s: event lost, IRQ_STATUS %h", where, status));
+    if (!kept && status[0]) slx_tb_error($sformatf("%s: bit not cleared, IRQ_STATUS %h", where, status));
     if (status[0] && seen < race_one_first) race_one_first = seen;
     if (!status[0] && seen > race_zero_last) race_zero_last = seen;
     if ((ctl.irq === 1'b1) != (status[0] && enabled))
@@ -134,21 +137,22 @@
       race_bit[seen]  = status[0];
       race_fell[seen] = 1'b0;
     end
+    // irq_o is high until the clear takes effect and again from an event
+    // that wins.
     foreach (trace[i]) begin
       longint unsigned cycle = trace_start + i;
-      if (trace[i] && !enabled) slx_tb_error($sformatf("%s: irq_o high at %0d with the bit masked", where, cycle));
+      bit expected = enabled && (cycle < accept + IrqWriteDelay || (kept && cycle >= response + IrqRecordDelay));
+      if (trace[i] != expected) begin
+        slx_tb_error($sformatf("%s: irq_o %b at %0d, expected %b (clear at %0d, response at %0d)", where, trace[i],
+                               cycle, expected, accept, response));
+        break;
+      end
       if (i == 0 || trace[i] == trace[i-1]) continue;
       if (enabled && trace[i]) race_rise_delay.push_back(int'(cycle - response));
       if (enabled && !trace[i]) begin
         race_fall_delay.push_back(int'(cycle - accept));
         race_fell[seen] = 1'b1;
       end
-      if (trace[i] && (cycle < response + 1 || cycle > response + IrqLatency))
-        slx_tb_error($sformatf("%s: irq_o rose at %0d, response at %0d", where, cycle, response));
-      if (!trace[i] && cycle <= accept)
-        slx_tb_error($sformatf("%s: irq_o fell at %0d before the clear at %0d", where, cycle, accept));
-      if (!trace[i] && !status[0] && cycle > accept + IrqLatency)
-        slx_tb_error($sformatf("%s: irq_o fell at %0d, clear accepted at %0d", where, cycle, accept));
     end
     if (enabled && trace.size() != 0 && trace[$] != status[0])
       slx_tb_error($sformatf("%s: irq_o %b at %0d cycles after the clear", where, trace[$], settled - accept));
@@ -164,10 +168,15 @@
     int meeting;
     fall_delays = race_fall_delay.unique();
     rise_delays = race_rise_delay.unique();
-    if (fall_delays.size() != 1 || rise_delays.size() != 1) begin
+    if (fall_delays.size() != 1 || rise_delays.size() != 1 || fall_delays[0] != IrqWriteDelay ||
+        rise_delays[0] != IrqRecordDelay) begin
       slx_tb_error(
           $sformatf(
-          "irq_race: %0d fall and %0d rise delays of irq_o, expected one each", fall_delays.size(), rise_delays.size()
+          "irq_race: irq_o fall delays %p and rise delays %p, expected %0d and %0d",
+          fall_delays,
+          rise_delays,
+          IrqWriteDelay,
+          IrqRecordDelay
           ));
       return;
     end
@@ -214,7 +223,7 @@
     race_zero_last = RaceFirst - 1;
     race_one_first = RaceLast + 1;
     lite.write_ok(REG_IRQ_MASK, 32'h0);
-    cycles(IrqLatency);
+    cycles(IrqSettle);
     for (int offset = RaceLast; offset >= RaceFirst; offset -= 3) race_trial(offset, 1'b0, lag);
     slx_tb_note($sformatf(
                 "irq_race masked: bit read 0 up to offset %0d and 1 from offset %0d", race_zero_last, race_one_first));
