@@ -23,14 +23,18 @@
   bit [31:0] irq_status_model = 0;
   longint unsigned irq_rises[$];
   longint unsigned irq_falls[$];
+  longint unsigned lite_b_rise;  // last edge after which s_axil_bvalid_o rose
   bit [31:0] irq_taken[$];  // IRQ_STATUS read by the handler after each rise
   bit irq_handler_on = 0;
 
   // Every edge of irq_o, by the clock edge after which it has its new value.
   task watch_irq();
     bit last = 0;
+    bit b_last = 0;
     forever begin
       @(negedge ctl.clk);
+      if (lite.vif.bvalid === 1'b1 && !b_last) lite_b_rise = slx_tb_cycle;
+      b_last = lite.vif.bvalid === 1'b1;
       if ($isunknown(ctl.irq) && ctl.rst_n) slx_tb_error("irq_o unknown outside reset");
       if (ctl.irq === 1'b1 && !last) irq_rises.push_back(slx_tb_cycle);
       if (ctl.irq !== 1'b1 && last) irq_falls.push_back(slx_tb_cycle);
@@ -61,6 +65,9 @@
                      fall,
                      lite.write_cycle
                      ));
+      if (lite_b_rise != fall)
+        slx_tb_error($sformatf("s_axil_bvalid_o of the IRQ_STATUS clear rose at %0d, not with irq_o at %0d",
+                               lite_b_rise, fall));
     end
   endtask
 
