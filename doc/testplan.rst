@@ -122,8 +122,8 @@ IRQ_STATUS clear against a completion event        irq_race         response 20 
                                                                     and masked, irq_o checked in every cycle of the trial
 Records of one context reordered across cores      reorder          long constant-time job, short jobs on the other core,
                                                                     irq_o exactly 3 cycles after the last record
-Zeroization after secret jobs                      zeroize          DONE, zero operand, not invertible, key error, both
-                                                                    modes, beside a halted public job, slots at the record
+Zeroization after secret jobs                      zeroize          DONE, zero operand, not invertible, key error, aborted
+                                                                    staged and in the core, beside a halted public job
 =================================================  ===============  ==========================================================
 
 The cover points are covergroups in ``dv/top/slx_tb_cover.svh``, with
@@ -175,8 +175,11 @@ Three tests check orderings of the interface specification at the ports:
   zero or hold what it held before the job, and the job must have changed at
   least one staging bank (and one result bank for a DONE job). The core of the
   secret job is the one that refuses a DBG_CTRL write while the job is staged.
-  After the record, that core must answer the debug window again, read IDLE,
-  and answer a DBG_DATA read of every register with SLVERR and zero data. The
+  After the record, that core must answer the debug window again within 2,000
+  cycles, and then its staging banks are checked once more. It must read IDLE
+  and answer a DBG_DATA read of every register with SLVERR and zero data. A
+  job aborted while it waits for key words may post its record before its
+  slot is cleared, so its staging banks are checked only at that point. The
   halted public job must read back its start state before and during the
   secret job. A public job is then halted before its first update and read
   against the start state of the reduction algorithm note, words above the

@@ -80,6 +80,7 @@ package slx_tb_pkg;
   bit slx_tb_zero_arm;
   bit slx_tb_zero_watching;
   bit slx_tb_zero_done;
+  bit slx_tb_zero_sample;  // take the flags again at the next edge, against the same snapshot
   bit [63:0] slx_tb_zero_low;
   bit [63:0] slx_tb_zero_high;
   longint unsigned slx_tb_zero_cycle;  // edge of the record AW

@@ -60,22 +60,21 @@
       if (stage_bank_hash[i] != stage_bank_snapshot[i]) slx_tb_zero_stage_touched[i] = 1'b1;
       for (int unsigned i = 0; i < ResultBankCount; i++)
       if (result_bank_hash[i] != result_bank_snapshot[i]) slx_tb_zero_result_touched[i] = 1'b1;
-      if (axi.awvalid === 1'b1 && axi.awaddr >= slx_tb_zero_low && axi.awaddr < slx_tb_zero_high) begin
-        slx_tb_zero_stage_clear = '0;
-        slx_tb_zero_stage_moved = '0;
-        slx_tb_zero_result_clear = '0;
-        slx_tb_zero_result_moved = '0;
-        for (int unsigned i = 0; i < StageBankCount; i++) begin
-          slx_tb_zero_stage_clear[i] = stage_bank_zero[i];
-          slx_tb_zero_stage_moved[i] = stage_bank_hash[i] != stage_bank_snapshot[i];
-        end
-        for (int unsigned i = 0; i < ResultBankCount; i++) begin
-          slx_tb_zero_result_clear[i] = result_bank_zero[i];
-          slx_tb_zero_result_moved[i] = result_bank_hash[i] != result_bank_snapshot[i];
-        end
-        slx_tb_zero_cycle = slx_tb_cycle;
-        slx_tb_zero_watching = 1'b0;
-        slx_tb_zero_done = 1'b1;
+    end
+    // flags at the record AW, or at a sample request
+    if (slx_tb_zero_sample || (slx_tb_zero_watching && axi.awvalid === 1'b1 && axi.awaddr >= slx_tb_zero_low &&
+                               axi.awaddr < slx_tb_zero_high)) begin
+      for (int unsigned i = 0; i < StageBankCount; i++) begin
+        slx_tb_zero_stage_clear[i] = stage_bank_zero[i];
+        slx_tb_zero_stage_moved[i] = stage_bank_hash[i] != stage_bank_snapshot[i];
       end
+      for (int unsigned i = 0; i < ResultBankCount; i++) begin
+        slx_tb_zero_result_clear[i] = result_bank_zero[i];
+        slx_tb_zero_result_moved[i] = result_bank_hash[i] != result_bank_snapshot[i];
+      end
+      if (!slx_tb_zero_sample) slx_tb_zero_cycle = slx_tb_cycle;
+      slx_tb_zero_sample = 1'b0;
+      slx_tb_zero_watching = 1'b0;
+      slx_tb_zero_done = 1'b1;
     end
   end

@@ -2,7 +2,13 @@
 
 class slx_tb_zero_tests extends slx_tb_key_tests;
 
-  localparam int unsigned SECRET_JOBS = 7;  // the secret part of the zeroize vector set
+  localparam int unsigned SECRET_JOBS = 9;  // the secret part of the zeroize vector set
+
+  typedef enum {
+    ZERO_END,           // the job runs to its end
+    ZERO_ABORT_STAGED,  // its context is aborted while the job waits for key words
+    ZERO_ABORT_CORE     // its context is aborted while the job runs in the core
+  } zero_end_e;
 
   slx_tb_dbg_tests debug;
   slx_tb_dbg dbg;
@@ -89,48 +95,43 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
   endtask
 
   // SLOT STORAGE
-  // Every bank is clear at the record or holds what it held before the job.
-  // A bank the job wrote must therefore have been cleared.
-  function void check_storage(slx_tb_key_plan plan, string where);
-    int unsigned stage_touched = 0;
-    int unsigned result_touched = 0;
-    for (int unsigned i = 0; i < env.num_cores * ZeroStageBanks; i++) begin
-      if (slx_tb_zero_stage_touched[i]) stage_touched++;
-      if (slx_tb_zero_stage_moved[i] && !slx_tb_zero_stage_clear[i])
-        slx_tb_error(
-            $sformatf(
-            "%s: staging bank %0d of core %0d holds data at the record", where, i % ZeroStageBanks, i / ZeroStageBanks
-            ));
+  // Every bank is clear or holds what it held before the job, so a bank that
+  // the job wrote must have been cleared.
+  function void check_banks(bit staging, string where, string moment);
+    int unsigned banks = staging ? ZeroStageBanks : ZeroResultBanks;
+    for (int unsigned i = 0; i < env.num_cores * banks; i++) begin
+      bit moved = staging ? slx_tb_zero_stage_moved[i] : slx_tb_zero_result_moved[i];
+      bit clear = staging ? slx_tb_zero_stage_clear[i] : slx_tb_zero_result_clear[i];
+      if (moved && !clear)
+        slx_tb_error($sformatf(
+                     "%s: %s bank %0d of core %0d holds data %s",
+                     where,
+                     staging ? "staging" : "result",
+                     i % banks,
+                     i / banks,
+                     moment
+                     ));
     end
-    for (int unsigned i = 0; i < env.num_cores * ZeroResultBanks; i++) begin
-      if (slx_tb_zero_result_touched[i]) result_touched++;
-      if (slx_tb_zero_result_moved[i] && !slx_tb_zero_result_clear[i])
-        slx_tb_error(
-            $sformatf(
-            "%s: result bank %0d of core %0d holds data at the record", where, i % ZeroResultBanks, i / ZeroResultBanks
-            ));
-    end
+  endfunction
 
-    // the watch saw the job pass through the storage
-    if (stage_touched == 0) slx_tb_error($sformatf("%s: no staging bank changed during the job", where));
-    if (plan.mode == KEY_SERVE && plan.status == ST_DONE && result_touched == 0)
-      slx_tb_error($sformatf("%s: no result bank changed during the job", where));
-    slx_tb_note($sformatf(
-                "%s: record AW at %0d, %0d staging and %0d result banks written and cleared",
-                where,
-                slx_tb_zero_cycle,
-                stage_touched,
-                result_touched
-                ));
+  function int unsigned touched(bit staging);
+    int unsigned count = 0;
+    int unsigned banks = staging ? ZeroStageBanks : ZeroResultBanks;
+    for (int unsigned i = 0; i < env.num_cores * banks; i++)
+    if (staging ? slx_tb_zero_stage_touched[i] : slx_tb_zero_result_touched[i]) count++;
+    return count;
   endfunction
 
   // ONE SECRET JOB
-  task zero_round(slx_tb_key_plan plan, string where);
+  // A job aborted in its staging slot may post its record before the slot is
+  // cleared, so its staging banks are checked when debug is permitted again.
+  task zero_round(slx_tb_key_plan plan, zero_end_e ending, string where);
     slx_tb_job beside;
     slx_tb_job probe;
     int public_core = -1;
     int secret_core = -1;
     int probe_core;
+    int resp;
     longint unsigned start;
 
     // public job halted on another core
@@ -149,6 +150,11 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
     wait_request(plan);
     find_secret_core(public_core, where, secret_core);
     if (public_core >= 0) check_halted(public_core, beside, $sformatf("%s, public job beside", where));
+    if (ending == ZERO_ABORT_CORE) begin
+      wait_sent(plan, total_words(plan));
+      cycles(40);
+    end
+    if (ending != ZERO_END) abort_context(0);
 
     start = slx_tb_cycle;
     while ((plan.job.record_cycle == 0 || !slx_tb_zero_done) && slx_tb_cycle - start < 100000) cycles(1);
@@ -156,9 +162,38 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
       slx_tb_error($sformatf("%s: no record write within 100000 cycles", where));
       slx_tb_zero_watching = 1'b0;
     end else begin
-      check_storage(plan, where);
+      if (ending != ZERO_ABORT_STAGED) check_banks(1, where, "at the record");
+      check_banks(0, where, "at the record");
+      slx_tb_note($sformatf(
+                  "%s: record AW at %0d, %0d staging and %0d result banks written",
+                  where,
+                  slx_tb_zero_cycle,
+                  touched(
+                      1
+                  ),
+                  touched(
+                      0
+                  )
+                  ));
+      if (plan.mode != KEY_SILENT && touched(1) == 0)
+        slx_tb_error($sformatf("%s: no staging bank changed during the job", where));
+      if (ending == ZERO_END && plan.status == ST_DONE && touched(0) == 0)
+        slx_tb_error($sformatf("%s: no result bank changed during the job", where));
     end
-    if (secret_core >= 0) check_idle(secret_core, where);
+
+    // debug permitted again once the core and its slot are clear
+    if (secret_core >= 0) begin
+      start = slx_tb_cycle;
+      do begin
+        lite.write(REG_DBG_CTRL, {26'h0, secret_core[1:0], 4'b0000}, resp);
+      end while (resp != RESP_OKAY && slx_tb_cycle - start < 2000);
+      if (resp != RESP_OKAY)
+        slx_tb_error($sformatf("%s: core %0d refuses debug 2000 cycles after the record", where, secret_core));
+      slx_tb_zero_sample = 1'b1;
+      while (slx_tb_zero_sample) cycles(1);
+      check_banks(1, where, "when debug is permitted");
+      check_idle(secret_core, where);
+    end
 
     if (public_core >= 0) dbg.halt(public_core, 0);
     env.wait_all(100000);
@@ -194,15 +229,23 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
     if (value[3:1] != 3'b011) slx_tb_error($sformatf("zeroize: STATUS %h, expected strap set and lock clear", value));
 
     for (int unsigned i = 0; env.vectors.size() != 0; i++) begin
-      string where;
-      if (i == SECRET_JOBS - 2) begin
-        plan  = secret("secret", KEY_ERROR_STOP, 1);
-        where = $sformatf("zeroize %0d, key error", i);
-      end else begin
-        plan  = secret("secret");
-        where = $sformatf("zeroize %0d, %s", i, plan.job.describe());
-      end
-      zero_round(plan, where);
+      zero_end_e ending = ZERO_END;
+      case (i)
+        SECRET_JOBS - 4: plan = secret("secret, key error", KEY_ERROR_STOP, 1);
+        SECRET_JOBS - 2: begin
+          plan = secret("secret, aborted while staged", KEY_SILENT);
+          expect_aborted(plan);
+          ending = ZERO_ABORT_STAGED;
+        end
+        SECRET_JOBS - 1: begin
+          plan = secret("secret, aborted in the core");
+          plan.may_abort = 1;
+          plan.job.may_abort = 1;
+          ending = ZERO_ABORT_CORE;
+        end
+        default: plan = secret("secret");
+      endcase
+      zero_round(plan, ending, $sformatf("zeroize %0d, %s", i, plan.job.describe()));
     end
     slx_tb_note(
         $sformatf(

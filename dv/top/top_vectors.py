@@ -213,6 +213,8 @@ def set_zeroize(rng, W):
         (OP_INV, 0, W, 3 * k, 3 * n),
         (OP_XGCD, 1, W, A | 1 << (pad - 1), B),
         (OP_XGCD, 1, W, B, A),
+        (OP_XGCD, 1, W, A, B | 1),
+        (OP_XGCD, 1, W, random_operand(rng, W), random_operand(rng, W) | 1),
     ]
     return jobs + random_jobs(rng, W, 2 * len(jobs), ct=0, vary_width=False)
 
