@@ -1,6 +1,7 @@
 // Key manager model, its plans and the secrecy watch on the bus ports
 
 typedef class slx_tb_key_tests;
+typedef class slx_tb_zero_tests;
 typedef class slx_tb_key_request;
 
 typedef enum {

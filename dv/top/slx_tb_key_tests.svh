@@ -986,3 +986,5 @@ class slx_tb_key_tests extends slx_tb_tests;
   endtask
 
 endclass
+
+`include "slx_tb_zero_tests.svh"

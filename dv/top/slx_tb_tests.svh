@@ -1,7 +1,5 @@
 // Top-level tests, selected by name
 
-typedef class slx_tb_zero_tests;
-
 class slx_tb_tests;
 
   slx_tb_env env;
@@ -1267,4 +1265,3 @@ class slx_tb_tests;
 endclass
 
 `include "slx_tb_key_tests.svh"
-`include "slx_tb_zero_tests.svh"
