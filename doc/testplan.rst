@@ -64,7 +64,10 @@ Testbench
   (or of the first unreported record, for the timer) or from the AXI4-Lite
   write handshake, and every rise must belong to an event. A handler reads
   IRQ_STATUS, clears the enabled bits and expects ``irq_o`` to fall in
-  exactly the cycle after the write is performed.
+  exactly the cycle after the write is performed, which is also the cycle in
+  which ``s_axil_bvalid_o`` rises. In ``reorder`` the single rise of
+  ``irq_o`` must come exactly three cycles after the B handshake of the last
+  record of context 0.
 
 Expected values come from the Python reference model. ``dv/top/top_vectors.py``
 writes the job set of a test as a vector file before the run and checks every
@@ -115,15 +118,14 @@ Secret constant-time timing (finding 5)            key_ct           zero, not in
 Debug permission with secret jobs (finding 7)      key_debug        every slot secret, halt then a secret job
 Stale key word on a reissued ID                    key_stale        timeout and abort, word in the packet's last cycle
 Halt against secret dispatch                       key_halt_race    halt offset swept over doorbell to key request
+Zeroization after secret jobs                      zeroize          DONE, zero operand, not invertible, key error, aborted
+                                                                    staged and in the core, beside a halted public job
 Interrupt coalescing by count and timeout          irq              count 0 and 1, timeout 0, count first, timer first,
                                                                     every irq_o edge to the cycle
 Interrupt flag, mask, W1C and error bit            irq              flag restarts the count, rejected job counts, mask, error
 IRQ_STATUS clear against a completion event        irq_race         response 20 cycles before to 3 after the clear, enabled
-                                                                    and masked, irq_o checked in every cycle of the trial
-Records of one context reordered across cores      reorder          long constant-time job, short jobs on the other core,
-                                                                    irq_o exactly 3 cycles after the last record
-Zeroization after secret jobs                      zeroize          DONE, zero operand, not invertible, key error, aborted
-                                                                    staged and in the core, beside a halted public job
+                                                                    and masked, meeting offset from the irq_o delays
+Records of one context reordered across cores      reorder          long constant-time job, short jobs on the other core
 =================================================  ===============  ==========================================================
 
 The cover points are covergroups in ``dv/top/slx_tb_cover.svh``, with

@@ -230,6 +230,7 @@ SETS = {
     "random_jobs": lambda rng, W: random_jobs(rng, W, 48),
     "key_basic": set_key_basic,
     "key_ct": set_key_ct,
+    "zeroize": set_zeroize,
     "key_result_id": set_key_result_id,
     "key_framing": lambda rng, W: with_plain(rng, W, jobs_at(rng, W, 12)),
     "key_dropped": lambda rng, W: with_plain(rng, W, jobs_at(rng, W, 6, ct=0)),
@@ -242,7 +243,6 @@ SETS = {
     "key_halt_race": lambda rng, W: with_plain(rng, W, jobs_at(rng, W, 160, ct=0)),
     "key_withdraw": lambda rng, W: with_plain(rng, W, jobs_at(rng, W, 4, ct=0)),
     "irq_race": lambda rng, W: random_jobs(rng, W, 80, ct=0),
-    "zeroize": set_zeroize,
 }
 
 
