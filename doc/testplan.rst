@@ -192,7 +192,8 @@ registers of an idle core cannot be read after a secret job. We see them
 instead through the next public job halted before its first update. With one
 core that job always runs on the core of the secret job. With two cores the
 dispatch places it on the other core in every round, so the two-core runs
-read the secret job's core only through the refused data reads.
+read the secret job's core only through the refused data reads. ``zeroize``
+runs at W = 64 and 256.
 
 ``dv/top/tests.list`` holds one run per line as the test name, the build
 width and, for ``reorder``, the least number of cores. Every line runs with
@@ -203,7 +204,6 @@ and ``reorder`` run at W = 256 only. The key tests run at W = 64, and ``key_basi
 ``key_framing``, ``key_abort``, ``key_reset_sweep``, ``key_slverr`` and
 ``key_ct`` run again at W = 256, where ``key_basic`` and ``key_ct`` add a
 declared width of 200 so that bits above w fit in the operand words.
-``zeroize`` runs at W = 64 and 256.
 
 Builds
 ------
