@@ -188,9 +188,11 @@ Three tests check orderings of the interface specification at the ports:
   value included.
 
 The debug window reads a core only while it is halted in ITER, so the
-registers of an idle core cannot be read after a secret job. We see them
-instead through the next public job halted before its first update. With one
-core that job always runs on the core of the secret job. With two cores the
+registers of an idle core cannot be read after a secret job, and the check
+of a, b, u, y, m, n, delta and the count for zero is not made. We read
+instead the next public job, halted before its first update, whose state
+must equal its start state exactly. With one core that job always runs on
+the core of the secret job. With two cores the
 dispatch places it on the other core in every round, so the two-core runs
 read the secret job's core only through the refused data reads. ``zeroize``
 runs at W = 64 and 256.
