@@ -432,9 +432,14 @@ Weaknesses and open points
   presented, so no word waited while an ID was issued again. The case of a
   word held back by a low ``key_in_ready_o`` at that moment has not been
   reached at the ports.
-- The zeroization of the staging and result slots after a secret job is not
-  observed directly by any top test. The core's own zeroization runs in the
-  core tests with secret job tokens.
+- ``zeroize`` reads the staging and result slots by hierarchy but cannot
+  read the core registers (a, b, u, y, m, n, delta and the count) of an idle
+  core, because the debug window answers only for a core halted in ITER. It
+  checks that the window refuses every data read of that core with zero
+  data, and it reads the next public job at its first halt. With two cores
+  that job runs on the other core, so the two-core runs see the secret job's
+  core only through the refused reads. The core's own zeroization runs in
+  the core tests with secret job tokens.
 
 - The constant-time bound N_ct(w) = floor(1.75*w) is met exactly by the worst
   case at several small widths (w = 3, 4, 5, 6, 7, 9, 10, 11), so it has no
