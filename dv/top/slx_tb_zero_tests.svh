@@ -149,12 +149,12 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
     env.submit(0, plan.job);
     wait_request(plan);
     find_secret_core(public_core, where, secret_core);
-    if (public_core >= 0) check_halted(public_core, beside, $sformatf("%s, public job beside", where));
     if (ending == ZERO_ABORT_CORE) begin
       wait_sent(plan, total_words(plan));
       cycles(40);
     end
     if (ending != ZERO_END) abort_context(0);
+    if (public_core >= 0) check_halted(public_core, beside, $sformatf("%s, public job beside", where));
 
     start = slx_tb_cycle;
     while ((plan.job.record_cycle == 0 || !slx_tb_zero_done) && slx_tb_cycle - start < 100000) cycles(1);
@@ -197,6 +197,8 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
 
     if (public_core >= 0) dbg.halt(public_core, 0);
     env.wait_all(100000);
+    if (ending == ZERO_ABORT_CORE && plan.job.seen_status != ST_ABORTED)
+      slx_tb_error($sformatf("%s: the job ended with status %0h before the abort", where, plan.job.seen_status));
 
     // a public job halted right after the secret one, on the same core where the dispatch allows it
     probe = plain("probe");
