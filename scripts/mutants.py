@@ -195,6 +195,22 @@ def write_table(rows):
     TABLE.write_text("\n".join(body) + "\n")
 
 
+def changed_lines(base):
+    """file:line of every RTL line added or changed since the commit base."""
+    diff = subprocess.run(["git", "diff", "-U0", base, "--", "rtl"], cwd=ROOT, check=True,
+                          capture_output=True, text=True).stdout
+    lines = set()
+    file = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            file = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and file:
+            start, _, count = re.search(r"\+(\d+)(,(\d+))?", text).groups()
+            for n in range(int(start), int(start) + int(count or 1)):
+                lines.add(f"{file}:{n}")
+    return lines
+
+
 def draw(args):
     rows = read_table()
     if rows and not args.add:
@@ -208,6 +224,9 @@ def draw(args):
             if not units:
                 continue
         pool = [line for line in candidates(units) if line not in taken]
+        if args.changed_since:
+            changed = changed_lines(args.changed_since)
+            pool = [line for line in pool if line in changed]
         picked = shuf(pool, args.per_role, args.seed, role)
         if len(picked) < args.per_role:
             print(f"warning: only {len(picked)} {role} lines to draw from")
@@ -473,6 +492,8 @@ def main():
                         help="draw only from these units (still split by role)")
     p_draw.add_argument("--test", action="append", default=[], metavar="UNIT=CHECK",
                         help="check for a unit instead of the one in TESTS")
+    p_draw.add_argument("--changed-since", metavar="COMMIT",
+                        help="draw only from lines added or changed since this commit")
     sub.add_parser("relocate", help="move rows to the lines that now hold their old text")
     p_run = sub.add_parser("run", help="apply each mutant to a copy and run its test")
     p_run.add_argument("select", nargs="*", help="row ids or unit names, all rows if none")
