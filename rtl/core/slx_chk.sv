@@ -184,20 +184,26 @@ module slx_chk
   // Each field is compared with its expected residue by a carry-free zero
   // test: s + c is 0 mod p when s ^ c is all ones or both are 0 or both are
   // all ones. A negative residue is the complement.
-  logic [R-1:0] g_sum, g_carry;
+  logic [R-1:0] g_sum, g_carry, g_sum_q, g_carry_q;
   logic [2:0] field_match;
   logic port_ok_q;
 
-  assign g_sum = sign_i ? rotate(
-      res_sum_q[RES_SUM], power_residue_i
-  ) : ~rotate(
-      res_sum_q[RES_SUM], power_residue_i
-  );
-  assign g_carry = sign_i ? rotate(
-      res_carry_q[RES_SUM], power_residue_i
-  ) : ~rotate(
-      res_carry_q[RES_SUM], power_residue_i
-  );
+  // The residue of g times the common power is registered to keep the
+  // rotation off the path into port_ok_q. The power is fixed from dispatch
+  // and the sum residue settles at the end of POST 1, at least a pass before
+  // the compare is read, so the check takes no extra cycle.
+  always_ff @(posedge clk_i) begin
+    if (clear_i) begin
+      g_sum_q   <= '0;
+      g_carry_q <= '0;
+    end else begin
+      g_sum_q   <= rotate(res_sum_q[RES_SUM], power_residue_i);
+      g_carry_q <= rotate(res_carry_q[RES_SUM], power_residue_i);
+    end
+  end
+
+  assign g_sum   = sign_i ? g_sum_q : ~g_sum_q;
+  assign g_carry = sign_i ? g_carry_q : ~g_carry_q;
 
   for (genvar f = 0; f < 3; f++) begin : gen_field
     logic [R-1:0] expect_sum, expect_carry;
@@ -531,7 +537,8 @@ module slx_chk
       digits_m_q == '0 && times_a0_q == '0 && times_b0_q == '0 && product_sum_q == '0 &&
       product_carry_q == '0 && resolved_q == '0 && low0_q == '0 && low1_q == '0 && high0_q == '0 &&
       high1_q == '0 && exponent_q == '0 && !sign_q && state_q == CHK_IDLE && coef_sum_q == '0 &&
-      coef_carry_q == '0 && mod_sum_q == '0 && mod_carry_q == '0;
+      coef_carry_q == '0 && mod_sum_q == '0 && mod_carry_q == '0 && g_sum_q == '0 &&
+      g_carry_q == '0;
 
   `SLX_ASSERT(Zeroized, zeroize_end_i |=> state_cleared, clk_i, rst_ni)
   `SLX_ASSERT(PortsInStep, fold_valid_i[0] == fold_valid_i[1], clk_i, rst_ni)
