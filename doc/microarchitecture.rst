@@ -445,6 +445,29 @@ watchdog covers both modes. A parity bit over the job token is taken when the
 job is taken, and a parity error or a mismatch between the held token and the
 result token ends the job as FAULT with no write.
 
+``slx_ctl`` checks its own control state, because an upset of the op in
+flight or of delta can leave a valid but different Bezout pair that the
+residue check accepts.
+
+- The op register must be one-hot.
+- Delta carries a parity bit that is predicted from the same op as delta
+  itself. The parity of each of the eight precomputed steps is picked by the
+  op in flight, beside the step. Delta is not compared in the cycle of the
+  INIT op, which reloads it.
+
+A failed check sets a sticky flag (``upset_o``), which the INIT and clear
+commands reset. ``slx_seq`` reads it at POST, where it fails the run like a
+count mismatch, so the job reruns once and then ends as FAULT. The flag is a
+register and feeds nothing but the post check, so the checks stay off the
+select path. An upset in the cycle of the post check is not seen, but by then
+op and delta no longer reach the state.
+
+The parity of the job token is also kept beside the result. While the result
+is offered in SQ_RESULT its token is compared with that bit, and a mismatch
+changes the offered status to FAULT with no write in the next cycle. Note that
+the offered payload then changes while ``res_done_valid_o`` is high. An upset
+in the cycle of the transfer itself is not reported.
+
 Residue checker
 ~~~~~~~~~~~~~~~
 
@@ -484,6 +507,11 @@ written but has a word missing, or a write outside the slot, also fails. A
 failure of any compare is treated as a checker mismatch, so the job reruns
 once and then ends as FAULT with no result written. The compare is
 registered, so the handoff comes at least one cycle after the last write.
+The residue of g is rotated by the common power (``power_residue_i``) into a
+register of its own (``g_sum_q`` and ``g_carry_q``) a cycle before the
+compare. The power is fixed from dispatch and the sum residue is complete at
+the end of POST 1, at least one pass before the compare is read, so no cycle
+is added.
 
 Upsets in the CPA output registers, the lanes after their fold and the word
 buffer change the port residue and are reported. The result RAM of

@@ -33,6 +33,7 @@ module slx_fv_ctl_miter
   logic [1:0][NS-1:0][BzLines-1:0] sel_u, sel_y;
   logic [1:0][D-1:0] delta;
   logic [1:0] zero_run;
+  logic [1:0] upset;
 
   // RESET IN THE FIRST CYCLE
   // The job constants have no reset. Both copies load them from the same
@@ -70,7 +71,8 @@ module slx_fv_ctl_miter
       .sel_u_o      (sel_u[0]),
       .sel_y_o      (sel_y[0]),
       .delta_o      (delta[0]),
-      .zero_run_o   (zero_run[0])
+      .zero_run_o   (zero_run[0]),
+      .upset_o      (upset[0])
   );
 
   slx_ctl_mutant #(
@@ -99,7 +101,8 @@ module slx_fv_ctl_miter
       .sel_u_o      (sel_u[1]),
       .sel_y_o      (sel_y[1]),
       .delta_o      (delta[1]),
-      .zero_run_o   (zero_run[1])
+      .zero_run_o   (zero_run[1]),
+      .upset_o      (upset[1])
   );
 
   // OUTPUTS AGREE, reset included
@@ -110,6 +113,7 @@ module slx_fv_ctl_miter
     assert (sel_y[0] == sel_y[1]);
     assert (delta[0] == delta[1]);
     assert (zero_run[0] == zero_run[1]);
+    assert (upset[0] == upset[1]);
   end
 
   // INDUCTION INVARIANTS
@@ -121,6 +125,7 @@ module slx_fv_ctl_miter
     if (started_q) begin
       assert (`SAME(op_q) && `SAME(delta_q) && `SAME(kb0_q) && `SAME(neg_vb0_q));
       assert (`SAME(applied_q) && `SAME(zero_before_q) && `SAME(zero_lagged_q));
+      assert (`SAME(delta_parity_q) && `SAME(upset_q));
       assert (`SAME(sel_a_q) && `SAME(sel_b_q) && `SAME(sel_u_q) && `SAME(sel_y_q));
       assert (!u_original.zero_seen_q ||
               (u_original.op_q == OpCount'(1) && u_original.zero_lagged_q));

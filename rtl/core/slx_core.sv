@@ -79,7 +79,7 @@ module slx_core
   logic [1:0][63:0] fold_word;
   logic zeroize_end;
 
-  logic zero_run, dbg_halted;
+  logic zero_run, ctl_upset, dbg_halted;
   logic [  IterBits-1:0] dbg_count;
   logic [DbgJobBits-1:0] dbg_job;
 
@@ -160,6 +160,7 @@ module slx_core
       .chk_inverse_done_i  (chk_inverse_done),
       .chk_inverse_ok_i    (chk_inverse_ok),
       .zero_run_i          (zero_run),
+      .ctl_upset_i         (ctl_upset),
       .dbg_halt_i          (dbg_req_i.halt),
       .dbg_step_i          (dbg_req_i.step),
       .dbg_step_taken_o    (dbg_rsp_o.step_taken),
@@ -202,7 +203,8 @@ module slx_core
       .sel_u_o      (sel_u),
       .sel_y_o      (sel_y),
       .delta_o      (delta),
-      .zero_run_o   (zero_run)
+      .zero_run_o   (zero_run),
+      .upset_o      (ctl_upset)
   );
 
   // STATE

@@ -35,7 +35,8 @@ module slx_ctl
     output logic [NS-1:0][BzLines-1:0] sel_u_o,
     output logic [NS-1:0][BzLines-1:0] sel_y_o,
     output logic signed [D-1:0] delta_o,
-    output logic zero_run_o  // the zero flag that ends a fast run
+    output logic zero_run_o,  // the zero flag that ends a fast run
+    output logic upset_o  // op or delta failed its check since the last load
 );
 
   // KIND, SHIFT AND K OF AN ITERATION LINE
@@ -328,15 +329,64 @@ module slx_ctl
     endcase
   end
 
+  // UPSET CHECKS
+  // The op register must stay one-hot, and delta must keep the parity
+  // predicted beside it from the same op. Both checks end in a sticky flag
+  // that the sequencer reads at the post check, so nothing here reaches the
+  // selects. Delta is stale in the cycle of the INIT op, which reloads it, so
+  // its parity is not compared there.
+  localparam int unsigned HotGroups = (OpCount + 7) / 8;
+
+  logic [7:0] step_parity;
+  logic delta_parity_d, delta_parity_q;
+  logic [HotGroups-1:0] group_any, group_many;
+  logic op_any, op_many, op_error, delta_error, upset_q;
+
+  always_comb begin
+    delta_parity_d = 1'b0;
+    for (int st = 0; st < 8; st++) step_parity[st] = ^delta_step[st];
+    for (int op = 0; op < OpCount; op++) begin
+      delta_parity_d |= op_q[op] & step_parity[step_index[op]];
+    end
+  end
+
+  always_comb begin
+    group_any  = '0;
+    group_many = '0;
+    for (int i = 0; i < OpCount; i++) begin
+      group_any[i/8] |= op_q[i];
+      for (int j = i + 1; j < OpCount; j++) begin
+        if (i / 8 == j / 8) group_many[i/8] |= op_q[i] & op_q[j];
+      end
+    end
+    op_any  = |group_any;
+    op_many = |group_many;
+    for (int i = 0; i < HotGroups; i++) begin
+      for (int j = i + 1; j < HotGroups; j++) op_many |= group_any[i] & group_any[j];
+    end
+  end
+
+  assign op_error = !op_any || op_many;
+  assign delta_error = (^delta_q != delta_parity_q) && !op_q[OpInit];
+  assign upset_o = upset_q;
+
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       op_q <= OpCount'(1);
       delta_q <= '0;
+      delta_parity_q <= 1'b0;
       zero_seen_q <= 1'b0;
+      upset_q <= 1'b0;
     end else begin
       op_q <= op_d;
       delta_q <= (cmd_i == CMD_CLEAR) ? '0 : delta_d;
+      delta_parity_q <= (cmd_i == CMD_CLEAR) ? 1'b0 : delta_parity_d;
+      if (cmd_i == CMD_INIT || cmd_i == CMD_CLEAR) begin
+        upset_q <= 1'b0;
+      end else if (op_error || delta_error) begin
+        upset_q <= 1'b1;
+      end
       if (cmd_i == CMD_INIT || cmd_i == CMD_CLEAR) begin
         zero_seen_q <= 1'b0;
       end else if (cmd_i == CMD_ITER && zero_flag) begin
@@ -380,11 +430,13 @@ module slx_ctl
   // ASSERTIONS
   logic state_cleared;
 
-  assign state_cleared = delta_q == '0 && !zero_seen_q && kb0_q == '0 && neg_vb0_q == '0;
+  assign state_cleared = delta_q == '0 && !delta_parity_q && !zero_seen_q && kb0_q == '0 &&
+      neg_vb0_q == '0;
 
   `SLX_ASSERT(Zeroized, zeroize_end_i |=> state_cleared, clk_i, rst_ni)
   `SLX_ASSERT(OpOneHot, $onehot(op_q), clk_i, rst_ni)
   `SLX_ASSERT(NextOpOneHot, $onehot(op_d), clk_i, rst_ni)
+  `SLX_ASSERT(NoUpset, !upset_q, clk_i, rst_ni)
   `SLX_ASSERT(NoUpdateAfterZero, !(cmd_i == CMD_ITER && zero_seen_q) || op_d[OpHold], clk_i, rst_ni)
 
 endmodule

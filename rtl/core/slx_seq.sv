@@ -42,6 +42,7 @@ module slx_seq
     input  logic                           zero_a_i,
     input  logic                           zero_b_i,
     input  logic                           zero_run_i,
+    input  logic                           ctl_upset_i,
     output slx_const_cmd_e                 const_cmd_o,
     output logic           [         63:0] const_word_a_o,
     output logic           [         63:0] const_word_b_o,
@@ -153,7 +154,8 @@ module slx_seq
   logic [CountBits-1:0] ct_count_q;
   logic ct_last_q;  // the next ITER cycle is the last of a constant-time run
   logic job_parity_q;  // even parity of job_q, taken with the job
-  logic job_error, token_error, count_error;
+  logic token_parity_q;  // even parity of the job token, kept through SQ_RESULT
+  logic job_error, token_error, count_error, held_token_error;
   logic aborting;
 
   assign is_inv = job_q.job.opcode == OP_INV;
@@ -200,6 +202,7 @@ module slx_seq
   // checked against the job copy, which the parity bit covers.
   assign job_error = ^{job_q, job_parity_q};
   assign token_error = ^{result_q.job, job_q.job};
+  assign held_token_error = ^{result_q.job, token_parity_q};
   assign count_error = (state_q == SQ_PASS || state_q == SQ_FINISH) &&
       result_q.iterations != ((substitute_q || job_q.job.secret) ? '0 : iter2_q);
 
@@ -296,12 +299,14 @@ module slx_seq
       SQ_POST_HOLD: state_d = aborting ? SQ_ABORT : SQ_POST_CHECK;
 
       // A constant-time run can reach zero in its last two updates, so the
-      // flag is still tracked here.
+      // flag is still tracked here. The control checks of slx_ctl report a
+      // cycle late, and an upset of op or delta in this cycle no longer
+      // reaches the state.
       SQ_POST_CHECK: begin
         if (aborting) begin
           state_d = SQ_ABORT;
         end else if (!zero_now || !zero1_d || zero1_q != zero2_q || count1_q != count2_q ||
-                     iter1_q != iter2_q || (ct && count1_q != ct_total)) begin
+                     iter1_q != iter2_q || (ct && count1_q != ct_total) || ctl_upset_i) begin
           state_d = SQ_FAIL;
         end else begin
           state_d = SQ_SLOT;
@@ -427,12 +432,14 @@ module slx_seq
     endcase
     if (state_d == SQ_ZERO && state_q != SQ_ZERO) pc_d = '0;
 
-    // The result is held while res_done_valid_o is high, so the checks act
-    // in every state before SQ_RESULT. The result count is compared with
-    // the second copy.
+    // The result count is compared with the second copy. While the result
+    // is offered, its token is checked against the parity kept with it
+    // instead, and a mismatch changes the offered status to FAULT a cycle
+    // late. An upset in the cycle of the transfer itself is not caught.
     if ((state_q == SQ_DISPATCH && job_error) || count_error ||
         (state_q != SQ_SWEEP && state_q != SQ_IDLE && state_q != SQ_DISPATCH &&
-         state_q != SQ_RESULT && (job_error || token_error))) begin
+         state_q != SQ_RESULT && (job_error || token_error)) ||
+        (state_q == SQ_RESULT && held_token_error)) begin
       result_d.status = ST_FAULT;
       result_d.write_data = 1'b0;
     end
@@ -549,6 +556,7 @@ module slx_seq
       ct_count_q <= '0;
       ct_last_q <= 1'b0;
       job_parity_q <= 1'b0;
+      token_parity_q <= 1'b0;
     end else begin
       ct_last_q <= count1_d >= ct_count_q;
       state_q <= state_d;
@@ -576,6 +584,7 @@ module slx_seq
       if (state_q == SQ_IDLE && job_valid_i) begin
         job_q <= job_i;
         job_parity_q <= ^job_i;
+        token_parity_q <= ^job_i.job;
         ct_count_q <= CountBits'(slx_ct_iterations(32'(job_i.job.width)));
       end
       if (zeroize_end_o) begin
