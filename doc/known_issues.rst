@@ -14,41 +14,31 @@ not met or not measured are listed below.
 Upset campaign misses
 ---------------------
 
-``make faults`` (1,000 uniform points plus 225 named points, seed 1) misses
-the 99% target at W = 64 and meets it at W = 1,024. Every core flop is in
-the upset table, including the debug readout, the update-aligned zero flag
-of ``slx_ctl``, the power residue of ``slx_seq`` and the inverse-check terms
-of ``slx_chk``.
+``make faults`` (1,000 uniform points plus 225 named points, seed 1) meets
+the 99% target at W = 64 and at W = 1,024. Every core flop is in the upset
+table, the control checks of ``slx_ctl``, the held token parity of
+``slx_seq`` and the rotated residue of ``slx_chk`` included (6,510 flops at
+W = 64 and 24,977 at W = 1,024, as Yosys counts them).
 
 =========  =====================  ====================
 W          Uniform points         Named points
 =========  =====================  ====================
-64         98.97% (288 of 291)    92.05% (162 of 176)
-1,024      99.84% (617 of 618)    87.43% (153 of 175)
+64         100.00% (322 of 322)   99.46% (183 of 184)
+1,024      100.00% (613 of 613)   100.00% (176 of 176)
 =========  =====================  ====================
 
-No miss leaves a wrong gcd, inverse or status, and every Bezout pair that
-changed still satisfies the identity. The misses are:
+One upset is missed, at W = 64 on a named point. Bit 1 of ``red.zero_q``
+flipped at cycle 62 of 117 of a fast XGCD (SQ_ITER, point 1230,
+``A = 0x45f52f3ca2274000``, ``B = 0xd0a55ede53f68000``) changes the
+iteration count only. The gcd and the Bezout pair are correct.
 
-- W = 64, uniform: three points on ``ctl.op_q`` during ITER. Bit 24 at
-  cycle 54 of a constant-time INV and bit 4 at cycle 71 of a fast INV
-  change the iteration count only. Bit 42 at cycle 43 of a fast XGCD gives
-  a different but valid Bezout pair and iteration count.
-- W = 64, named: 13 points on ``ctl.delta_q`` and one on ``red.zero_q``.
-- W = 1,024, uniform: ``ctl.delta_q`` bit 5 at cycle 840 of a
-  constant-time XGCD (iteration count only).
-- W = 1,024, named: 22 points on ``ctl.delta_q``.
-
-Upsets of delta and of the zero flag give a different iteration count or a
-different but valid Bezout pair, as the architecture expected. The one-hot
-op register of ``slx_ctl`` (``ctl.op_q``) is checked only by an assertion,
-so an upset that leaves the datapath valid is not reported either. At
-W = 64 these three points alone put the uniform share under the target.
-
-An upset of the held result token in the one cycle of SQ_RESULT is not
-reported, because the token parity is checked only before SQ_RESULT. An
-earlier run at W = 64 hit it on ``seq.result_q.job`` bit 68 (``res_addr``
-of the token). No point of this run landed there.
+The one-hot check of the op register and the predicted parity of delta
+report through the post check, so the earlier misses on ``ctl.op_q`` and
+``ctl.delta_q`` now rerun. No point of this run landed on the held result
+token in SQ_RESULT. Its parity is checked there a cycle late, so an upset in
+the cycle of the ``res_done`` transfer itself is still not reported. The
+campaign testbench takes every result in its first cycle, so it cannot show
+the check.
 
 The campaign covers the core's flops only. The result RAM of ``slx_cpl`` and
 its read path to the AXI write data and the key port come after the port
@@ -228,7 +218,7 @@ the whole core in an hour. All three runs meet the clock:
 ==========================================  ========  ======  ==================================
 Run                                         Cells     Flops   Worst slack
 ==========================================  ========  ======  ==================================
-``slx_ctl``                                 3,850     1,235   +436.6 ps (bit lengths at 30%)
+``slx_ctl``                                 4,191     1,237   +359.4 ps (bit lengths at 30%)
 ``slx_red_bezout`` (the u variable)         89,155    2,054   +612.4 ps (sum trees to the port)
 ``slx_red`` without its Bezout variables    67,381    8,454   +920.1 ps (constant load)
 ==========================================  ========  ======  ==================================
@@ -246,7 +236,19 @@ The iteration path is covered as follows:
   reaches the zero flags with +1,179.1 ps.
 - In ``slx_ctl``, from the low-bit and zero flops of ``slx_red`` through the
   low-bit adders, the late select of the op in flight and the decode of the
-  next op to the select copies, the slack is +459.9 ps.
+  next op to the select copies, the slack is +428.3 ps.
+- The upset checks of ``slx_ctl`` end in their own flops. The predicted
+  parity of delta is reached from the bit lengths with +465.3 ps. The same
+  command on the RTL before the checks gave +368.1 ps from the bit lengths
+  and +439.8 ps from the low bits, so the checks cost 8.7 and 11.5 ps on
+  these two paths.
+- ``slx_chk`` now registers the residue of g rotated by the common power.
+  Alone at W = 64 (``syn/synth.sh slx_chk rtl/common.f rtl/core.f W=64``,
+  29,408 cells, every input at 30% of the period) it meets the clock with
+  +223.5 ps, into the fold residues. ``power_residue_i`` reaches the new
+  registers with +602.3 ps. The worst path into ``port_ok_q`` now starts at
+  ``sign_i`` (+230.1 ps), which is also fixed long before the compare is
+  read. The layout run of ``slx_chk`` has not been repeated on this RTL.
 
 What the unit runs leave out:
 
@@ -406,6 +408,13 @@ Weaknesses and open points
 - The job parity turns every upset of the held job token into FAULT, also in
   fields that are no longer read, so some jobs that would have completed
   correctly end as FAULT.
+- The control checks of ``slx_ctl`` rerun a job for every upset of the op
+  register or delta during its run, also for one that would have left the
+  result unchanged.
+- When the held token check fires in SQ_RESULT, the offered result changes
+  while ``res_done_valid_o`` is high, so the handshake assertions of
+  ``slx_seq``, ``slx_core`` and ``slx_cpl`` fail under that upset. The
+  campaign runs without assertions.
 - An aborted secret job is handed over ``Z_core`` cycles after the core
   stops it (up to 8 + 66 cycles at W = 2,048), because the zeroization comes
   first.
@@ -419,8 +428,8 @@ Weaknesses and open points
   the number of lag updates, which gives a different but valid Bezout pair
   that the checker does not report. The termination and zero-detect proofs
   pass with them (``scripts/formal.sh termination zero``). They are in the
-  upset table of ``make faults``, but no point of seed 1 landed on them at
-  either width. The debug readout
+  upset table of ``make faults``. One point of seed 1 landed on them
+  (``ctl.zero_before_q`` at W = 64), and it was masked. The debug readout
   (``slx_dbg``) alone at W = 1,024 synthesizes to 10,346 cells with a worst
   slack of +622 ps before placement (``syn/synth.sh slx_dbg rtl/common.f
   rtl/core.f W=1024``). The load it adds to the state flops has been timed
