@@ -716,35 +716,57 @@ or at once for a record of a descriptor with the irq flag. Setting the bit
 resets the count and the timer. The error bit is set when the context enters
 ERROR.
 
-The timing below is proposed and is what the top-level tests check. A record
-counts in the cycle its write response is received, and the timer of a
-context starts in that cycle for its first unreported record. A bit is set,
-and ``irq_o`` rises if the bit is enabled, 1 to 16 cycles after the event:
-
-- the write response of the record that reaches COAL_COUNT or carries the irq
-  flag;
-- COAL_TIMEOUT cycles after the write response of the first unreported
-  record;
-- the error response of a record write, or the acceptance (AW and W both
-  taken) of a register write that moves the context to ERROR;
-- for ``irq_o`` alone, the acceptance of an IRQ_MASK write that enables a bit
-  already set.
-
-``irq_o`` falls within 16 cycles of the acceptance of the IRQ_STATUS or
-IRQ_MASK write that leaves no enabled bit set. A record counts whether or not
+A record counts in the cycle of the B handshake of its write on the memory
+port, if the response is OKAY. A record whose write gets SLVERR or DECERR
+does not count and sets the error bit instead. A record counts whether or not
 its completion bit is already set, and the mask has no effect on the count or
-the timer.
+the timer. Enabling a context discards its count and its timer.
 
-An IRQ_STATUS write clears a bit only if no event sets that bit in the cycle
-the write is performed. When the two meet, the event wins and the bit stays
-set, so no event is lost. The write is performed in the cycle after its AW
-and W have both been accepted. Seen at the ports:
+Interrupt timing
+~~~~~~~~~~~~~~~~
 
-- a bit whose event comes in or after the cycle in which the write's AW and
-  W have both been accepted reads 1 after the write's response;
-- a bit whose last event came more than 16 cycles before that cycle reads 0
-  after the response, if the write had it set to 1;
-- for an event between the two, either outcome is allowed.
+The path from an event to ``irq_o`` has no arbitration, so every delay below
+is exact. Cycle ``t`` is the cycle of the event's handshake, that is, the
+cycle at whose closing clock edge valid and ready are both high. For a
+register write it is the cycle of the later of its AW and W handshakes.
+``irq_o`` takes its new value in the cycle given, and IRQ_STATUS holds a bit
+that an event sets from that cycle on.
+
+=========================================  ==========================================  ==============
+Event                                      Cycle ``t``                                 ``irq_o`` in
+=========================================  ==========================================  ==============
+Record that reaches COAL_COUNT             B handshake of the record write             ``t + 3``
+Record of a descriptor with the irq flag   B handshake of the record write             ``t + 3``
+Coalescing timeout                         B handshake of the first unreported record  ``t + C + 3``
+Record write answered SLVERR or DECERR     B handshake of the record write             ``t + 3``
+Refused SQ_TAIL or CQ_HEAD write that      AW and W both accepted                      ``t + 3``
+sets the error bit
+IRQ_STATUS write                           AW and W both accepted                      ``t + 2``
+IRQ_MASK write                             AW and W both accepted                      ``t + 2``
+=========================================  ==========================================  ==============
+
+``C`` is COAL_TIMEOUT. A write of IRQ_STATUS or IRQ_MASK changes ``irq_o`` in
+the cycle in which ``s_axil_bvalid_o`` rises. A bit that is already set, or
+masked, leaves ``irq_o`` as it is.
+
+- The timer of a context starts at the B handshake of its first record after
+  the last completion event or after the context was enabled. Its event
+  reports every record whose B handshake is in cycle ``t + C`` or earlier. A
+  record in cycle ``t + C + 1`` starts a new count and a new timer.
+- A COAL_COUNT write is compared at the next record, which raises the event
+  if the count has already reached the new value.
+- A COAL_TIMEOUT write accepted in cycle ``w`` applies to a timer that is
+  already running. Its event then changes ``irq_o`` in the later of cycles
+  ``t + C + 3`` (with the new ``C``) and ``w + 4``. The timer keeps counting
+  while COAL_TIMEOUT is 0, modulo 2^16.
+
+An IRQ_STATUS write clears its bits in cycle ``t + 2`` of the table, the
+cycle after it is performed. An event that sets a bit in that cycle or later
+leaves the bit set, so no event is lost. An event that set the bit in cycle
+``t + 1`` or earlier is cleared by the write if the write has the bit at 1.
+For a record response in cycle ``b`` and a clear accepted in cycle ``t``, the
+bit therefore reads 1 after the clear exactly when ``b >= t - 1``. A read of
+IRQ_STATUS returns the value of the cycle after its AR handshake.
 
 Core zeroization
 ----------------

@@ -456,17 +456,12 @@ Weaknesses and open points
   whose reset net starts low sees no falling edge in simulation and kept its
   random state until the first clock, which failed ``smoke`` with seeds 2, 3,
   6 and 7.
-- The interrupt timing of the interface specification (1 to 16 cycles from
-  an event to ``irq_o``) is a proposal that ``irq``, ``irq_race`` and
-  ``reorder`` check.
-- ``irq_race`` cannot see at the ports the cycle in which an IRQ_STATUS
-  clear and a record response act on the bit. It places that meeting from
-  the measured delays of ``irq_o`` (1 cycle after the clear is accepted to
-  its fall, 2 cycles from the response to its rise, so an offset of -1 at
-  W = 64 with one core) on the assumption that both take the same path to
-  ``irq_o``. The specification allows either outcome at that offset, so
-  only ``unit_ring`` and the assertion in ``slx_regs`` check the rule
-  without that assumption.
+- ``irq``, ``irq_race`` and ``reorder`` still check ``irq_o`` against a
+  window of 1 to 16 cycles after each event, not against the exact delays of
+  the interrupt timing table of the interface specification. ``irq_race``
+  places the meeting of a clear and a record response from measured delays,
+  so only ``unit_ring`` and the assertion in ``slx_regs`` check the rule that
+  the event wins.
 - No top test yet presents a key word for an ended request that is still
   waiting when its ID is freed, or a halt write that meets a secret dispatch.
   ``unit_key`` and ``unit_ring`` cover both.
