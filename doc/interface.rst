@@ -56,6 +56,12 @@ Register port (AXI4-Lite slave)
   order. The engine has at most one write and one read in progress and
   answers each with one response. Reads and writes are independent, except
   that a read issued after a write's B response sees the write's effect.
+- A write is performed in the cycle after the later of its AW and W
+  handshakes, and ``s_axil_bvalid_o`` rises in the next cycle. Writes of
+  SQ_TAIL, CQ_HEAD and DBG_CTRL are performed and answered one cycle later.
+  A read returns the value a register holds in the cycle after its AR
+  handshake, and ``s_axil_rvalid_o`` rises in the next cycle, except for the
+  debug data read described under State readout.
 - An access to an unmapped address answers SLVERR (reads return zero).
 - Every refused access answers SLVERR and has no effect.
 
@@ -321,13 +327,16 @@ Doorbell and completion head rules:
 - A write of SQ_TAIL with value ``T'`` is accepted when the context is ACTIVE,
   ``T' < 2*S`` and ``(T' - head) mod 2S`` is at least ``(T - head) mod 2S``
   and at most ``S``, where ``T`` is the old tail and ``head`` the submission
-  head in the cycle of the write. Otherwise it is refused, and the context
+  head in the cycle of the check. Otherwise it is refused, and the context
   enters ERROR, except during ABORTING, where the write is refused and the
   state does not change.
 - A write of CQ_HEAD with value ``H'`` is accepted when ``H' < 2*Sc`` and
   ``(tail - H') mod 2Sc`` is at most ``(tail - H) mod 2Sc``, where ``tail`` is
-  the completion tail in the cycle of the write. Otherwise it is refused and
+  the completion tail in the cycle of the check. Otherwise it is refused and
   the context enters ERROR.
+- Both writes are checked in the cycle after the later of their AW and W
+  handshakes, and they are performed one cycle after the check. The state,
+  head and tail of the check cycle decide the outcome.
 - A context in ERROR fetches nothing more. Jobs already accepted complete
   normally. Software leaves ERROR by clearing enable once the context is
   idle.
@@ -425,8 +434,8 @@ later DBG_CTRL write clears it or debug stops being permitted through the
 strap, the lock or reset. A secret job never clears it.
 
 We get this from the timing of DBG_CTRL writes. A DBG_CTRL write is
-performed in the second cycle after its AW and W have both been accepted,
-one cycle later than other writes. In that cycle a write that sets a halt
+performed in the second cycle after its AW and W have both been accepted.
+In that cycle a write that sets a halt
 bit already keeps slx_ring from assigning a secret job to the core it names,
 and the write is refused with SLVERR if that core has a secret job or has
 been assigned one that is not yet staged.
@@ -739,7 +748,7 @@ Record that reaches COAL_COUNT             B handshake of the record write      
 Record of a descriptor with the irq flag   B handshake of the record write             ``t + 3``
 Coalescing timeout                         B handshake of the first unreported record  ``t + C + 3``
 Record write answered SLVERR or DECERR     B handshake of the record write             ``t + 3``
-Refused SQ_TAIL or CQ_HEAD write that      AW and W both accepted                      ``t + 3``
+Refused SQ_TAIL or CQ_HEAD write that      AW and W both accepted                      ``t + 4``
 sets the error bit
 IRQ_STATUS write                           AW and W both accepted                      ``t + 2``
 IRQ_MASK write                             AW and W both accepted                      ``t + 2``
@@ -765,8 +774,7 @@ cycle after it is performed. An event that sets a bit in that cycle or later
 leaves the bit set, so no event is lost. An event that set the bit in cycle
 ``t + 1`` or earlier is cleared by the write if the write has the bit at 1.
 For a record response in cycle ``b`` and a clear accepted in cycle ``t``, the
-bit therefore reads 1 after the clear exactly when ``b >= t - 1``. A read of
-IRQ_STATUS returns the value of the cycle after its AR handshake.
+bit therefore reads 1 after the clear exactly when ``b >= t - 1``.
 
 Core zeroization
 ----------------

@@ -109,6 +109,14 @@ slx_regs
    output logic                        lock_o,
    output logic                        irq_o
 
+A write is held until both its AW and W have arrived and is performed in
+the next cycle. The doorbell and completion-head checks run the context
+status of ``slx_ring`` through a subtraction and a compare, which is too long
+a path to also drive the enables of the configuration flops at 575 MHz. We
+therefore register the result of the check and perform these writes one
+cycle later, from the registered result. DBG_CTRL writes take the same extra
+cycle for the halt rule.
+
 slx_ring
 ~~~~~~~~
 

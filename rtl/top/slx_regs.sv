@@ -230,7 +230,8 @@ module slx_regs
   logic                           w_take;
   logic                           write_held;
   logic                           write_fire;
-  logic                           dbg_ctrl_early_q;  // DBG_CTRL write in its first cycle
+  logic                           write_late;  // performed a cycle after it is held
+  logic                           late_first_q;  // late write in its first held cycle
 
   assign axil_rsp_o.aw_ready = active_q && !aw_held_q && !b_valid_q;
   assign axil_rsp_o.w_ready = active_q && !w_held_q && !b_valid_q;
@@ -260,13 +261,20 @@ module slx_regs
   logic            [           3:0] new_weight;
   logic                             write_ok;  // accepted, answered OKAY
   logic                             write_bad_pointer;
+  logic                             pointer_ok_q;
+  logic                             pointer_aborting_q;
 
   assign wr = decode(aw_addr_q);
 
   // A DBG_CTRL write is performed a cycle late. By then a secret job that slx_ring
   // picked a cycle earlier shows in the permission check, and a halt being set
   // already keeps slx_ring from picking that core, so the two never meet in a core.
-  assign write_fire = write_held && (wr.target != REG_DBG_CTRL || dbg_ctrl_early_q);
+  // Doorbell and completion-head writes are checked in their first held cycle and
+  // performed in the next from the registered result, to keep the ring status off
+  // the configuration enables.
+  assign write_late = wr.target == REG_DBG_CTRL || wr.target == REG_SQ_TAIL ||
+                      wr.target == REG_CQ_HEAD;
+  assign write_fire = write_held && (!write_late || late_first_q);
 
   assign wr_value = w_data_q[IndexBits-1:0];
   assign new_enable = w_data_q[0];
@@ -318,12 +326,12 @@ module slx_regs
         REG_CQ_BASE_LO: write_ok = ctx_disabled && (w_data_q[3:0] == '0);
         REG_SQ_BASE_HI, REG_CQ_BASE_HI, REG_RING_SIZE: write_ok = ctx_disabled;
         REG_SQ_TAIL: begin
-          write_ok = doorbell_ok;
-          write_bad_pointer = !doorbell_ok && (wr_status.state != CTX_ABORTING);
+          write_ok = pointer_ok_q;
+          write_bad_pointer = !pointer_ok_q && !pointer_aborting_q;
         end
         REG_CQ_HEAD: begin
-          write_ok = cq_head_ok;
-          write_bad_pointer = !cq_head_ok;
+          write_ok = pointer_ok_q;
+          write_bad_pointer = !pointer_ok_q;
         end
         REG_CTX_CTRL: write_ok = ctx_ctrl_ok;
         REG_DBG_CTRL, REG_DBG_SELECT: write_ok = 1'b1;
@@ -342,9 +350,9 @@ module slx_regs
       w_held_q <= 1'b0;
       b_valid_q <= 1'b0;
       b_resp_q <= RESP_OKAY;
-      dbg_ctrl_early_q <= 1'b0;
+      late_first_q <= 1'b0;
     end else begin
-      dbg_ctrl_early_q <= write_held && wr.target == REG_DBG_CTRL && !dbg_ctrl_early_q;
+      late_first_q <= write_held && write_late && !late_first_q;
       if (aw_take) aw_held_q <= 1'b1;
       else if (write_fire) aw_held_q <= 1'b0;
       if (w_take) w_held_q <= 1'b1;
@@ -360,6 +368,10 @@ module slx_regs
 
   always_ff @(posedge clk_i) begin
     if (aw_take) aw_addr_q <= axil_req_i.aw_addr[LiteAddrBits-1:2];
+    if (write_held && !late_first_q) begin
+      pointer_ok_q <= (wr.target == REG_SQ_TAIL) ? doorbell_ok : cq_head_ok;
+      pointer_aborting_q <= wr_status.state == CTX_ABORTING;
+    end
     if (w_take) begin
       w_data_q <= axil_req_i.w_data;
       w_strb_q <= axil_req_i.w_strb;
@@ -561,7 +573,8 @@ module slx_regs
   always_comb begin
     halt_early = '0;
     for (int unsigned k = 0; k < NUM_CORES; k++) begin
-      halt_early[k] = dbg_ctrl_early_q && w_data_q[0] && w_data_q[5:4] == 2'(k);
+      halt_early[k] = late_first_q && wr.target == REG_DBG_CTRL && w_data_q[0] &&
+                      w_data_q[5:4] == 2'(k);
     end
   end
 
@@ -742,8 +755,7 @@ module slx_regs
   `SLX_ASSERT(IrqEventWins, (|irq_set) |=> (irq_status_q & $past(irq_set)) == $past(irq_set),
               clk_i, rst_ni)
   `SLX_COVER(IrqClearMeetsEvent, |(irq_set & irq_clear), clk_i, rst_ni)
-  `SLX_ASSERT(DbgCtrlEarly, dbg_ctrl_early_q |-> write_held && wr.target == REG_DBG_CTRL, clk_i,
-              rst_ni)
+  `SLX_ASSERT(LateWriteHeld, late_first_q |-> write_held && write_late, clk_i, rst_ni)
 
   for (genvar k = 0; k < NUM_CORES; k++) begin : gen_halt_checks
     `SLX_ASSERT(HaltKeepsSecretOut, dbg_halt_q[k] |-> !core_secret_i[k] && !secret_offer_i[k],
