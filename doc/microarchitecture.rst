@@ -348,6 +348,13 @@ slx_cpl
    input  logic            [7:0]       coal_count_i,
    input  logic            [15:0]      coal_timeout_i
 
+``slx_cpl`` is split into four parts. ``slx_cpl_slots`` holds the result
+slots, their RAM and the clearing of secret slots. ``slx_cpl_key`` sends
+secret results to ``slx_key`` as packets. ``slx_cpl_writer`` issues result
+and record writes to the DMA and streams their data. The top level merges
+finished jobs into ``slx_cpl_reorder``, counts posted records and feeds
+``slx_cpl_irq``.
+
 ``slx_cpl`` holds two result slots per core. Its reorder storage holds
 ``2**clog2(J)`` records per context (``J = CreditJobs``), indexed by the low
 bits of ``seq``, so the index stays unique when ``seq`` wraps at twice the

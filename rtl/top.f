@@ -12,6 +12,9 @@ rtl/top/slx_stage_scan.sv
 rtl/top/slx_stage.sv
 rtl/top/slx_cpl_irq.sv
 rtl/top/slx_cpl_reorder.sv
+rtl/top/slx_cpl_slots.sv
+rtl/top/slx_cpl_key.sv
+rtl/top/slx_cpl_writer.sv
 rtl/top/slx_cpl.sv
 rtl/top/slx_key.sv
 rtl/top/slx_top.sv

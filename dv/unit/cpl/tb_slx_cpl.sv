@@ -628,8 +628,8 @@ module tb_slx_cpl;
           bit clean;
           clean = 1;
           for (int unsigned a = 0; a < (1 << (RA - 1)); a++) begin
-            if (u_dut.gen_ram[k].gen_slot[0].gen_bank[b].u_bank.storage_q[a] != '0) clean = 0;
-            if (u_dut.gen_ram[k].gen_slot[1].gen_bank[b].u_bank.storage_q[a] != '0) clean = 0;
+            if (u_dut.u_slots.gen_ram[k].gen_slot[0].gen_bank[b].u_bank.storage_q[a] != '0) clean = 0;
+            if (u_dut.u_slots.gen_ram[k].gen_slot[1].gen_bank[b].u_bank.storage_q[a] != '0) clean = 0;
           end
           check(clean, $sformatf("result RAM of core %0d bank %0d not cleared", k, b));
           sweeps_checked++;

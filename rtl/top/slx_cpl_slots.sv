@@ -1,0 +1,320 @@
+// Result slots of every core: slot state, result RAM, reset sweep and secret slot clearing.
+`include "slx_assert.svh"
+
+module slx_cpl_slots #(
+    parameter int unsigned W = 1024,
+    parameter int unsigned NUM_CORES = 2,
+    localparam int unsigned FW = 2 * ((W + 2 + 127) / 128),  // words per result field
+    localparam int unsigned RA = $clog2(3 * FW),
+    localparam int unsigned SlotBeatBits = RA - 1,  // beats of one slot, two words each
+    localparam int unsigned CoreIdxBits = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    output logic clear_done_o,
+
+    // from the cores
+    output logic                 [NUM_CORES-1:0]         res_slot_ready_o,
+    input  logic                 [NUM_CORES-1:0]         res_wr_valid_i,
+    input  logic                 [NUM_CORES-1:0][RA-1:0] res_wr_addr_i,
+    input  logic                 [NUM_CORES-1:0][  63:0] res_wr_data_i,
+    input  logic                 [NUM_CORES-1:0]         res_done_valid_i,
+    input  slx_pkg::slx_result_t [NUM_CORES-1:0]         res_done_i,
+    output logic                 [NUM_CORES-1:0]         res_done_ready_o,
+
+    // head slot of each core
+    output slx_cpl_pkg::slot_info_t [NUM_CORES-1:0] head_info_o,
+    output logic                    [NUM_CORES-1:0] head_write_o,
+    output logic                    [NUM_CORES-1:0] head_nowrite_o,
+    output logic                    [NUM_CORES-1:0] head_key_o,
+    output logic                    [NUM_CORES-1:0] drain_o,
+
+    // slot moves
+    input logic                   key_start_i,
+    input logic [CoreIdxBits-1:0] key_pick_i,
+    input logic                   key_end_i,
+    input logic [CoreIdxBits-1:0] key_core_i,
+    input logic                   key_slot_i,
+    input logic                   load_result_i,
+    input logic [CoreIdxBits-1:0] write_core_i,
+    input logic                   nowrite_take_i,
+    input logic [CoreIdxBits-1:0] nowrite_core_i,
+    input logic                   release_i,       // last beat of a result read out
+    input logic [CoreIdxBits-1:0] release_core_i,
+    input logic                   release_slot_i,
+
+    // RAM reads
+    input  logic                                                    data_read_i,
+    input  logic [ CoreIdxBits-1:0]                                 data_core_i,
+    input  logic                                                    data_slot_i,
+    input  logic [SlotBeatBits-1:0]                                 data_beat_i,
+    input  logic                                                    key_read_i,
+    input  logic                                                    key_bank_i,
+    input  logic [SlotBeatBits-1:0]                                 key_row_i,
+    output logic [   NUM_CORES-1:0][1:0][slx_axi_pkg::DataBits-1:0] ram_beat_o
+);
+
+  import slx_pkg::*;
+  import slx_cpl_pkg::*;
+
+  localparam int unsigned SlotDepth = 1 << SlotBeatBits;
+  localparam int unsigned BankDepth = 2 * SlotDepth;  // sweep length
+  localparam int unsigned ZeroRows = 3 * FW / 2;  // rows a result can occupy
+  localparam int unsigned ZeroBits = $clog2(ZeroRows + 1);
+
+  typedef enum logic [2:0] {
+    SLOT_FREE,
+    SLOT_FULL,
+    SLOT_ISSUED,  // write accepted, data still to be read out
+    SLOT_KEY,     // words going to the key port
+    SLOT_ZERO     // secret result being cleared
+  } slot_state_e;
+
+  // SWEEP
+  // The result RAM keeps its contents through reset and may hold a secret, so
+  // it is zeroed before any slot is offered.
+  logic [RA-1:0] sweep_addr_q;
+  logic clear_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_addr_q <= '0;
+      clear_done_q <= 1'b0;
+    end else if (!clear_done_q) begin
+      sweep_addr_q <= sweep_addr_q + 1'b1;
+      if (32'(sweep_addr_q) == BankDepth - 1) clear_done_q <= 1'b1;
+    end
+  end
+
+  assign clear_done_o = clear_done_q;
+
+  // SLOT STATE
+  slot_state_e [NUM_CORES-1:0][1:0] state_q;
+  slot_info_t [NUM_CORES-1:0][1:0] info_q;
+  logic [NUM_CORES-1:0] fill_q;  // slot the core fills next
+  logic [NUM_CORES-1:0] drain_q;  // slot that drains next
+  logic [NUM_CORES-1:0] done_take;
+  slot_info_t [NUM_CORES-1:0] done_info;
+  logic [NUM_CORES-1:0][1:0] key_pending_q;  // secret result not yet sent and cleared
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_slot
+    slx_result_t result;
+    slx_record_t record;
+
+    assign result = res_done_i[c];
+    assign res_slot_ready_o[c] = clear_done_q && (state_q[c][fill_q[c]] == SLOT_FREE);
+    assign res_done_ready_o[c] = res_slot_ready_o[c];
+    assign done_take[c] = res_done_valid_i[c] && res_done_ready_o[c];
+
+    always_comb begin
+      record = '0;
+      record.tag = result.job.tag;
+      record.sq_index = result.job.sq_index;
+      record.status = cpl_record_status(result.status, result.job.secret);
+      record.flag_secret = result.job.secret;
+      record.flag_rerun = result.rerun;
+      record.iterations = result.job.secret ? '0 : result.iterations;
+    end
+
+    logic [FieldBeatBits-1:0] field_beats;
+    logic [PacketBits-1:0] full_words;
+
+    assign field_beats = FieldBeatBits'((13'(result.job.width) + 13'd129) >> 7);
+    assign full_words = (result.job.opcode != OP_INV) ? PacketBits'(6 * field_beats) :
+                                                         PacketBits'(2 * field_beats);
+
+    // A secret result goes to the key port and never to memory.
+    assign done_info[c] = '{
+            entry: '{
+                ctx: result.job.ctx,
+                seq: result.job.seq,
+                irq: result.job.irq,
+                record: record
+            },
+            write: result.write_data && !result.job.secret,
+            res_addr: result.job.res_addr,
+            field_beats: field_beats,
+            three: (result.job.opcode != OP_INV),
+            key_id_valid: result.job.key_valid,
+            key_id: result.job.key_id,
+            key_status: result.status,
+            key_data: result.write_data,
+            key_words: (result.write_data || result.job.ct) ? full_words : PacketBits'(1)
+        };
+
+    assign head_info_o[c] = info_q[c][drain_q[c]];
+    assign head_write_o[c] = (state_q[c][drain_q[c]] == SLOT_FULL) && head_info_o[c].write;
+    assign head_key_o[c] = (state_q[c][drain_q[c]] == SLOT_FULL) && key_pending_q[c][drain_q[c]];
+    assign head_nowrite_o[c] = (state_q[c][drain_q[c]] == SLOT_FULL) && !head_info_o[c].write &&
+                               !key_pending_q[c][drain_q[c]];
+
+    always_ff @(posedge clk_i) begin
+      if (done_take[c]) info_q[c][fill_q[c]] <= done_info[c];
+    end
+  end
+
+  assign drain_o = drain_q;
+
+  // SLOT CLEARING
+  logic [NUM_CORES-1:0][1:0][ZeroBits-1:0] zero_count_q;
+  logic [NUM_CORES-1:0][1:0] zero_end;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        zero_end[c][k] = (state_q[c][k] == SLOT_ZERO) && (zero_count_q[c][k] == ZeroBits'(ZeroRows));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zero_count_q  <= '0;
+      key_pending_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        for (int unsigned k = 0; k < 2; k++) begin
+          zero_count_q[c][k] <= (state_q[c][k] == SLOT_ZERO) ? zero_count_q[c][k] + 1'b1 : '0;
+          if (done_take[c] && fill_q[c] == 1'(k)) key_pending_q[c][k] <= res_done_i[c].job.secret;
+          if (zero_end[c][k]) key_pending_q[c][k] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // SLOT UPDATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= '{default: '{default: SLOT_FREE}};
+      fill_q  <= '0;
+      drain_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        if (done_take[c]) begin
+          state_q[c][fill_q[c]] <= SLOT_FULL;
+          fill_q[c] <= !fill_q[c];
+        end
+        if (key_start_i && 32'(key_pick_i) == c) begin
+          state_q[c][drain_q[c]] <= SLOT_KEY;
+        end
+        if (key_end_i && 32'(key_core_i) == c) begin
+          state_q[c][key_slot_i] <= SLOT_ZERO;
+        end
+        for (int unsigned k = 0; k < 2; k++) begin
+          if (zero_end[c][k]) state_q[c][k] <= SLOT_FULL;
+        end
+        if (load_result_i && 32'(write_core_i) == c) begin
+          state_q[c][drain_q[c]] <= SLOT_ISSUED;
+          drain_q[c] <= !drain_q[c];
+        end
+        if (nowrite_take_i && 32'(nowrite_core_i) == c) begin
+          state_q[c][drain_q[c]] <= SLOT_FREE;
+          drain_q[c] <= !drain_q[c];
+        end
+        if (release_i && 32'(release_core_i) == c) begin
+          state_q[c][release_slot_i] <= SLOT_FREE;
+        end
+      end
+    end
+  end
+
+  // RESULT RAM
+  // Two 64-bit banks per slot hold the even and odd words, so a beat is read
+  // in one access while the core writes single words. Each slot has its own
+  // banks, so one slot is cleared while the core fills the other.
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_ram
+    for (genvar k = 0; k < 2; k++) begin : gen_slot
+      for (genvar b = 0; b < 2; b++) begin : gen_bank
+        logic write;
+        logic [SlotBeatBits-1:0] write_addr;
+        logic [63:0] write_data;
+        logic read;
+        logic [SlotBeatBits-1:0] read_addr;
+
+        always_comb begin
+          write = 1'b0;
+          write_addr = res_wr_addr_i[c][RA-1:1];
+          write_data = res_wr_data_i[c];
+          read = 1'b0;
+          read_addr = data_beat_i;
+          if (!clear_done_q) begin
+            write = 1'b1;
+            write_addr = SlotBeatBits'(sweep_addr_q);
+            write_data = '0;
+            read = (32'(sweep_addr_q) >= SlotDepth);
+            read_addr = '0;
+          end else if (state_q[c][k] == SLOT_ZERO) begin
+            write = (zero_count_q[c][k] < ZeroBits'(ZeroRows));
+            write_addr = SlotBeatBits'(zero_count_q[c][k]);
+            write_data = '0;
+            read = zero_end[c][k];
+            read_addr = '0;
+          end else begin
+            write = res_wr_valid_i[c] && (fill_q[c] == 1'(k)) && (res_wr_addr_i[c][0] == 1'(b));
+            if (key_read_i && 32'(key_core_i) == c && key_slot_i == 1'(k)) begin
+              read = (key_bank_i == 1'(b));
+              read_addr = key_row_i;
+            end else begin
+              read = data_read_i && (32'(data_core_i) == c) && (data_slot_i == 1'(k));
+            end
+          end
+        end
+
+        slx_ram_1r1w #(
+            .Width(64),
+            .Depth(SlotDepth)
+        ) u_bank (
+            .clk_i       (clk_i),
+            .rst_ni      (rst_ni),
+            .write_i     (write),
+            .write_addr_i(write_addr),
+            .write_data_i(write_data),
+            .read_i      (read),
+            .read_addr_i (read_addr),
+            .read_data_o (ram_beat_o[c][k][64*b+:64])
+        );
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [NUM_CORES-1:0] word_ok;
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core_asserts
+    assign word_ok[c] = !res_wr_valid_i[c] ||
+                        (res_slot_ready_o[c] && 32'(res_wr_addr_i[c]) < 3 * FW);
+    `SLX_ASSERT_HANDSHAKE(ResultDoneStable, res_done_valid_i[c], res_done_ready_o[c], res_done_i[c],
+                          clk_i, rst_ni)
+  end
+
+  `SLX_ASSERT(WordIntoOpenSlot, &word_ok, clk_i, rst_ni)
+  `SLX_ASSERT(IssuedSlotReadOut, !data_read_i || state_q[data_core_i][data_slot_i] == SLOT_ISSUED,
+              clk_i, rst_ni)
+  `SLX_ASSERT(KeyReadsSecret, !key_start_i || head_info_o[key_pick_i].write == 1'b0, clk_i, rst_ni)
+  `SLX_ASSERT(QuietUntilSwept, clear_done_q || res_slot_ready_o == '0, clk_i, 1'b1)
+
+`ifndef SLX_RAM_MACRO
+  // Every row and output register of a secret slot is zero once its clearing ends.
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_clear_check
+    for (genvar k = 0; k < 2; k++) begin : gen_slot
+      logic [1:0] bank_clear;
+
+      for (genvar b = 0; b < 2; b++) begin : gen_bank
+        always_comb begin
+          bank_clear[b] = (gen_ram[c].gen_slot[k].gen_bank[b].u_bank.read_data_o == '0);
+          for (int row = 0; row < SlotDepth; row++) begin
+            if (gen_ram[c].gen_slot[k].gen_bank[b].u_bank.storage_q[row] != '0) begin
+              bank_clear[b] = 1'b0;
+            end
+          end
+        end
+      end
+
+      `SLX_ASSERT(SlotCleared, zero_end[c][k] |=> &bank_clear, clk_i, rst_ni)
+    end
+  end
+`endif
+`endif
+
+endmodule
