@@ -166,6 +166,17 @@ Errors, timeout and abort
 - An abort of the owning context ends an open request at once, and the job
   ends as ABORTED within the abort bound whether or not the key manager
   answers.
+- An abort never cuts a result packet. A packet that has started on
+  ``key_out`` is sent whole, however long the key manager holds
+  ``key_out_ready_i`` low.
+- A record of an aborting context never waits for a packet of another
+  context. While the result stream is stalled, result writes and the
+  records of public jobs and of aborting contexts go on. The packet of an
+  ABORTED job, and the packet of any secret job whose context is aborting,
+  may go out after the job's record. Such a packet is still sent exactly
+  once, and its ID is not issued again until it has been sent. The record
+  of any other secret job waits for its own packet, which can wait behind
+  another context's packet.
 - A request that has ended is closed. Words that arrive later with its ID
   are accepted and dropped, as is every word whose ID belongs to no open
   request. Each dropped word increments KEY_DROPPED (offset 0x024, RO,
@@ -211,7 +222,8 @@ Core registers, CPA, checker   Before the core hands its result on       ``Z_cor
 
 A staging slot takes no new job and a result slot takes no new result until
 their clearing ends. The record of a secret job is posted after its result
-slot is cleared. Because all three counts depend only on W, a constant-time
+slot is cleared, except while its context is aborting. An ABORTED job takes
+no result slot, so nothing is cleared for it there. Because all three counts depend only on W, a constant-time
 secret job keeps a cycle count that depends only on opcode, declared width
 and the timing of the key manager.
 
@@ -714,6 +726,9 @@ Where requests meet on one address or resource the outcome is:
   wins, as given under Interrupts.
 - A key request ID issued again against a word of the ended request with
   that ID: the word is dropped, as given under Errors, timeout and abort.
+- A record of an aborting context against a result packet of another
+  context stalled on ``key_out``: the record is posted without waiting, as
+  given under Errors, timeout and abort.
 
 Interrupts
 ----------

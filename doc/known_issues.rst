@@ -346,7 +346,9 @@ fail or have not run:
   is therefore not the cause, and the unit needs an RTL change, for example
   checks on a registered copy of the status. An earlier run at 45%, with the
   reset minimum at 20 ps, was stopped after 80 minutes of detailed routing
-  with 4,104 violations open.
+  with 4,104 violations open. The RTL now registers the result of both
+  checks and performs the write a cycle later, and the unit has not been
+  laid out since.
 - ``check:pnr_slx_chk``: setup fails at WC from ``power_residue_i`` through
   the rotation of the residue of g into ``port_ok_q``, by 116.9 ps after
   clock tree synthesis and 156.4 ps after global routing (hold +5.7 ps). In
@@ -482,7 +484,20 @@ Weaknesses and open points
   manager must answer from the next cycle on.
 - The ID pool is sized for four IDs per core (two staging slots and two
   result slots). A change that lets a core hold more secret jobs at once
-  must grow the ID field, which ``slx_key`` checks at elaboration.
+  must grow the ID field, which ``slx_key`` checks at elaboration. The
+  packet of an ABORTED secret job keeps its ID after the job has left the
+  core and its record has been posted, so while the key result stream is
+  stalled a new secret request can wait for a free ID.
+- A job whose reduction has ended and that waits in ``slx_seq`` for a free
+  result slot is not stopped by an abort. If both slots of its core hold
+  secret results of another context and the key manager holds
+  ``key_out_ready_i`` low, the record of the aborting context waits for the
+  key manager. Ending such a job as ABORTED is a change to ``slx_seq``,
+  which has not been made.
+- No top test stalls the key result stream on one context's packet while
+  another context aborts. ``unit_cpl`` exercises the early records and the
+  bypassed ABORTED results with random aborts and a random ready on the key
+  port, but not a long stall.
 - The cycle count of a constant-time secret job includes the key manager's
   answer and the key result stream's backpressure, so it is fixed only for a
   key manager of fixed timing.

@@ -363,16 +363,36 @@ record with the next expected sequence number of its context bypasses it.
 The expected number of a context returns to zero when the context is
 enabled.
 
-A secret result never goes to the DMA. When it reaches the head of its
-core's slots, one packet engine reads it word by word into a four-entry word
-FIFO that clears each entry as it leaves. Once the last word has left the
-FIFO, the slot clears one row of both banks per cycle for ``3*FW/2`` cycles
-and then reads row 0 back, ``3*FW/2 + 1`` cycles in all. Only then does the
-job's record enter the reorder path, as a result without a memory write.
-Each slot has its own pair of banks, so the core can fill the other slot
-during the clearing. The packet length and data follow the key port rules of
-the interface specification, and the data is forced to zero when the core
-left no result fields (``write_data`` clear).
+The two slots of a core drain in any order, older first, and each of the
+three exits (result write, record without a write, key packet) takes the
+older slot that qualifies. A slot that waits for the key port therefore
+never holds up the other one. The fill pointer moves to the free slot only
+while its own slot is taken, and the core writes result words only into a
+free slot, so the pointer never moves under a result.
+
+A secret result never goes to the DMA. One packet engine reads it word by
+word into a four-entry word FIFO that clears each entry as it leaves. Once
+the last word has left the FIFO, the slot clears one row of both banks per
+cycle for ``3*FW/2`` cycles and then reads row 0 back, ``3*FW/2 + 1`` cycles
+in all. Only then does the job's record enter the reorder path, as a result
+without a memory write. Each slot has its own pair of banks, so the core can
+fill the other slot during the clearing. The packet length and data follow
+the key port rules of the interface specification, and the data is forced
+to zero when the core left no result fields (``write_data`` clear).
+
+A stalled result stream must not hold up the records of an aborting
+context, so two paths avoid the packet engine's queue:
+
+- An ABORTED result takes no slot. It waits in a per-core bypass register
+  until its record has entered the merge and, for a secret job with a key
+  ID, its packet (ID, status and length) has entered a status queue of
+  ``KeyIds`` entries. Both steps take a cycle or a few, whatever the key
+  manager does. ``slx_key`` keeps the ID in use until the packet has
+  passed, so the queue cannot overflow. The engine alternates between the
+  queue and the slots.
+- A secret slot whose context is aborting posts its record at once and
+  keeps its packet and clearing. The slot is freed when the clearing ends,
+  without a second record. A slot already being cleared posts as usual.
 
 slx_key
 ~~~~~~~

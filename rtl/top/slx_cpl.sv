@@ -14,6 +14,7 @@ module slx_cpl #(
 
     output logic                                clear_done_o,
     input  slx_pkg::slx_ctx_cfg_t [NUM_CTX-1:0] cfg_i,
+    input  logic                  [NUM_CTX-1:0] abort_i,       // context is aborting
 
     // per core result slots
     output logic                 [NUM_CORES-1:0]         res_slot_ready_o,
@@ -96,11 +97,17 @@ module slx_cpl #(
 
   // RESULT SLOTS
   logic clear_done;
-  slot_info_t [NUM_CORES-1:0] head_info;
-  logic [NUM_CORES-1:0] head_write;
-  logic [NUM_CORES-1:0] head_nowrite;
-  logic [NUM_CORES-1:0] head_key;
-  logic [NUM_CORES-1:0] drain;
+  logic [NUM_CORES-1:0] write_valid;
+  logic [NUM_CORES-1:0] write_slot;
+  slot_info_t [NUM_CORES-1:0] write_info;
+  logic [NUM_CORES-1:0] post_valid;
+  cpl_entry_t [NUM_CORES-1:0] post_entry;
+  logic [NUM_CORES-1:0] slot_key_valid;
+  logic [NUM_CORES-1:0] slot_key_slot;
+  slot_info_t [NUM_CORES-1:0] slot_key_info;
+  logic [NUM_CORES-1:0] packet_valid;
+  slot_info_t [NUM_CORES-1:0] packet_info;
+  logic [NUM_CORES-1:0] packet_take;
   logic [NUM_CORES-1:0][1:0][DataBits-1:0] ram_beat;
   logic key_start;
   logic [CoreIdxBits-1:0] key_pick;
@@ -124,11 +131,13 @@ module slx_cpl #(
 
   slx_cpl_slots #(
       .W        (W),
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES(NUM_CORES),
+      .NUM_CTX  (NUM_CTX)
   ) u_slots (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .clear_done_o    (clear_done),
+      .abort_i         (abort_i),
       .res_slot_ready_o(res_slot_ready_o),
       .res_wr_valid_i  (res_wr_valid_i),
       .res_wr_addr_i   (res_wr_addr_i),
@@ -136,11 +145,17 @@ module slx_cpl #(
       .res_done_valid_i(res_done_valid_i),
       .res_done_i      (res_done_i),
       .res_done_ready_o(res_done_ready_o),
-      .head_info_o     (head_info),
-      .head_write_o    (head_write),
-      .head_nowrite_o  (head_nowrite),
-      .head_key_o      (head_key),
-      .drain_o         (drain),
+      .write_valid_o   (write_valid),
+      .write_slot_o    (write_slot),
+      .write_info_o    (write_info),
+      .post_valid_o    (post_valid),
+      .post_entry_o    (post_entry),
+      .key_valid_o     (slot_key_valid),
+      .key_slot_o      (slot_key_slot),
+      .key_info_o      (slot_key_info),
+      .packet_valid_o  (packet_valid),
+      .packet_info_o   (packet_info),
+      .packet_take_i   (packet_take),
       .key_start_i     (key_start),
       .key_pick_i      (key_pick),
       .key_end_i       (key_end),
@@ -148,8 +163,8 @@ module slx_cpl #(
       .key_slot_i      (key_slot),
       .load_result_i   (load_result),
       .write_core_i    (write_core),
-      .nowrite_take_i  (nowrite_take),
-      .nowrite_core_i  (nowrite_core),
+      .post_take_i     (nowrite_take),
+      .post_core_i     (nowrite_core),
       .release_i       (release_valid),
       .release_core_i  (release_core),
       .release_slot_i  (release_slot),
@@ -172,9 +187,12 @@ module slx_cpl #(
   ) u_key (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .head_info_i   (head_info),
-      .head_key_i    (head_key),
-      .drain_i       (drain),
+      .slot_valid_i  (slot_key_valid),
+      .slot_slot_i   (slot_key_slot),
+      .slot_info_i   (slot_key_info),
+      .packet_valid_i(packet_valid),
+      .packet_info_i (packet_info),
+      .packet_take_o (packet_take),
       .start_o       (key_start),
       .pick_o        (key_pick),
       .end_o         (key_end),
@@ -215,7 +233,7 @@ module slx_cpl #(
   slx_rr_pick #(
       .N(NUM_CORES)
   ) u_nowrite_pick (
-      .request_i(head_nowrite),
+      .request_i(post_valid),
       .last_i   (nowrite_last_q),
       .found_o  (nowrite_found),
       .index_o  (nowrite_core)
@@ -257,7 +275,7 @@ module slx_cpl #(
   always_ff @(posedge clk_i) begin
     if (done_result) in_entry_q <= result_entry;
     else if (err_take) in_entry_q <= err_entry;
-    else if (nowrite_take) in_entry_q <= head_info[nowrite_core].entry;
+    else if (nowrite_take) in_entry_q <= post_entry[nowrite_core];
   end
 
   // REORDER
@@ -292,9 +310,9 @@ module slx_cpl #(
       .rec_valid_i         (rec_valid),
       .rec_entry_i         (rec_entry),
       .rec_ready_o         (rec_ready),
-      .head_info_i         (head_info),
-      .head_write_i        (head_write),
-      .drain_i             (drain),
+      .write_valid_i       (write_valid),
+      .write_slot_i        (write_slot),
+      .write_info_i        (write_info),
       .load_result_o       (load_result),
       .write_core_o        (write_core),
       .release_o           (release_valid),
@@ -417,14 +435,14 @@ module slx_cpl #(
   cpl_entry_t issue_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign done_take = u_slots.done_take;
+  assign done_take = u_slots.accept;
   assign done_info = u_slots.done_info;
   assign record_issue = u_writer.wr_take && u_writer.issue_q.route.is_record;
   assign issue_entry = u_writer.issue_q.entry;
   logic [IndexBits-1:0] nowrite_seq;
 
-  assign nowrite_ctx = head_info[nowrite_core].entry.ctx;
-  assign nowrite_seq = head_info[nowrite_core].entry.seq;
+  assign nowrite_ctx = post_entry[nowrite_core].ctx;
+  assign nowrite_seq = post_entry[nowrite_core].seq;
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [TrackIdxBits-1:0] track_index(input logic [IndexBits-1:0] seq);

@@ -12,10 +12,13 @@ module slx_cpl_key #(
     input logic clk_i,
     input logic rst_ni,
 
-    // head slots
-    input slx_cpl_pkg::slot_info_t [NUM_CORES-1:0] head_info_i,
-    input logic                    [NUM_CORES-1:0] head_key_i,
-    input logic                    [NUM_CORES-1:0] drain_i,
+    // slots with a packet to send, and status-only packets without a slot
+    input  logic                    [NUM_CORES-1:0] slot_valid_i,
+    input  logic                    [NUM_CORES-1:0] slot_slot_i,
+    input  slx_cpl_pkg::slot_info_t [NUM_CORES-1:0] slot_info_i,
+    input  logic                    [NUM_CORES-1:0] packet_valid_i,
+    input  slx_cpl_pkg::slot_info_t [NUM_CORES-1:0] packet_info_i,
+    output logic                    [NUM_CORES-1:0] packet_take_o,
 
     // slot moves and RAM reads
     output logic                                                    start_o,
@@ -52,6 +55,77 @@ module slx_cpl_key #(
     slx_status_e status;
   } key_word_t;
 
+  typedef struct packed {
+    logic [KeyIdBits-1:0] id;
+    slx_status_e status;
+    logic [PacketBits-1:0] words;
+  } status_packet_t;
+
+  // STATUS PACKETS
+  // Packets of ABORTED jobs hold no slot and wait here. Each carries a key ID
+  // that slx_key keeps in use until the packet has passed, so the queue never
+  // holds more than KeyIds of them.
+  logic [CoreIdxBits-1:0] packet_last_q;
+  logic [CoreIdxBits-1:0] packet_pick;
+  logic packet_found;
+  logic queue_push;
+  logic queue_ready;
+  logic queue_valid;
+  logic queue_pop;
+  status_packet_t queue_in;
+  status_packet_t queue_head;
+  // Only the key fields of a bypassed result are queued.
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_info_t packet_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  slx_rr_pick #(
+      .N(NUM_CORES)
+  ) u_packet_pick (
+      .request_i(packet_valid_i),
+      .last_i   (packet_last_q),
+      .found_o  (packet_found),
+      .index_o  (packet_pick)
+  );
+
+  assign packet_info = packet_info_i[packet_pick];
+  assign queue_push = packet_found && queue_ready;
+  assign queue_in = '{
+          id: packet_info.key_id,
+          status: packet_info.key_status,
+          words: packet_info.key_words
+      };
+
+  always_comb begin
+    packet_take_o = '0;
+    packet_take_o[packet_pick] = queue_push;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) packet_last_q <= CoreIdxBits'(NUM_CORES - 1);
+    else if (queue_push) packet_last_q <= packet_pick;
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  slx_fifo #(
+      .Depth(KeyIds),
+      .T    (status_packet_t)
+  ) u_status_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (1'b0),
+      .push_valid_i(queue_push),
+      .push_ready_o(queue_ready),
+      .push_data_i (queue_in),
+      .pop_valid_o (queue_valid),
+      .pop_ready_i (queue_pop),
+      .pop_data_o  (queue_head),
+      .count_o     (),
+      .full_o      (),
+      .empty_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // KEY PACKETS
   // One packet at a time. The slot is cleared once its last word has left
   // the word FIFO, which clears its own entries as they go.
@@ -59,6 +133,10 @@ module slx_cpl_key #(
   logic [CoreIdxBits-1:0] key_pick;
   logic key_found;
   logic key_start;
+  logic use_queue;
+  logic prefer_queue_q;
+  logic from_queue_q;
+  slot_info_t start_info;
   logic key_active_q;
   logic [CoreIdxBits-1:0] key_core_q;
   logic key_slot_q;
@@ -85,13 +163,28 @@ module slx_cpl_key #(
   slx_rr_pick #(
       .N(NUM_CORES)
   ) u_key_pick (
-      .request_i(head_key_i),
+      .request_i(slot_valid_i),
       .last_i   (key_last_q),
       .found_o  (key_found),
       .index_o  (key_pick)
   );
 
-  assign key_start = !key_active_q && key_found;
+  // The queue and the slots take turns when both wait.
+  assign use_queue = queue_valid && (prefer_queue_q || !key_found);
+  assign key_start = !key_active_q && (key_found || queue_valid);
+  assign queue_pop = key_start && use_queue;
+
+  always_comb begin
+    start_info = slot_info_i[key_pick];
+    if (use_queue) begin
+      start_info = '0;
+      start_info.key_id_valid = 1'b1;
+      start_info.key_id = queue_head.id;
+      start_info.key_status = queue_head.status;
+      start_info.key_words = queue_head.words;
+    end
+  end
+
   assign key_issue = key_active_q && (key_left_q != '0) &&
                      (32'(key_count) + 32'(key_pend_q) < KeyDepth);
   assign key_end = key_active_q && (key_left_q == '0) && !key_pend_q && key_fifo_empty;
@@ -100,16 +193,20 @@ module slx_cpl_key #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      key_last_q   <= CoreIdxBits'(NUM_CORES - 1);
+      key_last_q <= CoreIdxBits'(NUM_CORES - 1);
+      prefer_queue_q <= 1'b0;
+      from_queue_q <= 1'b0;
       key_active_q <= 1'b0;
-      key_left_q   <= '0;
-      key_pend_q   <= 1'b0;
+      key_left_q <= '0;
+      key_pend_q <= 1'b0;
     end else begin
       key_pend_q <= key_issue;
       if (key_start) begin
-        key_last_q   <= key_pick;
+        if (!use_queue) key_last_q <= key_pick;
+        prefer_queue_q <= !use_queue;
+        from_queue_q <= use_queue;
         key_active_q <= 1'b1;
-        key_left_q   <= head_info_i[key_pick].key_words;
+        key_left_q <= start_info.key_words;
       end else if (key_end) begin
         key_active_q <= 1'b0;
       end else if (key_issue) begin
@@ -121,8 +218,8 @@ module slx_cpl_key #(
   always_ff @(posedge clk_i) begin
     if (key_start) begin
       key_core_q  <= key_pick;
-      key_slot_q  <= drain_i[key_pick];
-      key_info_q  <= head_info_i[key_pick];
+      key_slot_q  <= slot_slot_i[key_pick];
+      key_info_q  <= start_info;
       key_field_q <= '0;
       key_word_q  <= '0;
     end else if (key_issue) begin
@@ -137,9 +234,9 @@ module slx_cpl_key #(
     key_pend_bank_q <= key_word_q[0];
   end
 
-  assign start_o = key_start;
+  assign start_o = key_start && !use_queue;
   assign pick_o = key_pick;
-  assign end_o = key_end;
+  assign end_o = key_end && !from_queue_q;
   assign core_o = key_core_q;
   assign slot_o = key_slot_q;
   assign read_o = key_issue && key_info_q.key_data;
@@ -186,6 +283,8 @@ module slx_cpl_key #(
 
   // ASSERTIONS
   `SLX_ASSERT(KeyWordFits, !key_pend_q || key_fifo_ready, clk_i, rst_ni)
+  `SLX_ASSERT(QueueFits, !packet_found || queue_ready, clk_i, rst_ni)
+  `SLX_ASSERT(QueueHasNoData, !from_queue_q || !key_info_q.key_data, clk_i, rst_ni)
   `SLX_ASSERT_HANDSHAKE(KeyWordStable, key_valid_o, key_ready_i, key_out, clk_i, rst_ni)
 
 endmodule

@@ -4,6 +4,7 @@
 module slx_cpl_slots #(
     parameter int unsigned W = 1024,
     parameter int unsigned NUM_CORES = 2,
+    parameter int unsigned NUM_CTX = 8,
     localparam int unsigned FW = 2 * ((W + 2 + 127) / 128),  // words per result field
     localparam int unsigned RA = $clog2(3 * FW),
     localparam int unsigned SlotBeatBits = RA - 1,  // beats of one slot, two words each
@@ -12,7 +13,8 @@ module slx_cpl_slots #(
     input logic clk_i,
     input logic rst_ni,
 
-    output logic clear_done_o,
+    output logic               clear_done_o,
+    input  logic [NUM_CTX-1:0] abort_i,
 
     // from the cores
     output logic                 [NUM_CORES-1:0]         res_slot_ready_o,
@@ -23,12 +25,18 @@ module slx_cpl_slots #(
     input  slx_pkg::slx_result_t [NUM_CORES-1:0]         res_done_i,
     output logic                 [NUM_CORES-1:0]         res_done_ready_o,
 
-    // head slot of each core
-    output slx_cpl_pkg::slot_info_t [NUM_CORES-1:0] head_info_o,
-    output logic                    [NUM_CORES-1:0] head_write_o,
-    output logic                    [NUM_CORES-1:0] head_nowrite_o,
-    output logic                    [NUM_CORES-1:0] head_key_o,
-    output logic                    [NUM_CORES-1:0] drain_o,
+    // offers of each core: a result to write, a record to post, a packet to send
+    output logic                    [NUM_CORES-1:0] write_valid_o,
+    output logic                    [NUM_CORES-1:0] write_slot_o,
+    output slx_cpl_pkg::slot_info_t [NUM_CORES-1:0] write_info_o,
+    output logic                    [NUM_CORES-1:0] post_valid_o,
+    output slx_cpl_pkg::cpl_entry_t [NUM_CORES-1:0] post_entry_o,
+    output logic                    [NUM_CORES-1:0] key_valid_o,
+    output logic                    [NUM_CORES-1:0] key_slot_o,
+    output slx_cpl_pkg::slot_info_t [NUM_CORES-1:0] key_info_o,
+    output logic                    [NUM_CORES-1:0] packet_valid_o,  // status-only, no slot
+    output slx_cpl_pkg::slot_info_t [NUM_CORES-1:0] packet_info_o,
+    input  logic                    [NUM_CORES-1:0] packet_take_i,
 
     // slot moves
     input logic                   key_start_i,
@@ -38,8 +46,8 @@ module slx_cpl_slots #(
     input logic                   key_slot_i,
     input logic                   load_result_i,
     input logic [CoreIdxBits-1:0] write_core_i,
-    input logic                   nowrite_take_i,
-    input logic [CoreIdxBits-1:0] nowrite_core_i,
+    input logic                   post_take_i,
+    input logic [CoreIdxBits-1:0] post_core_i,
     input logic                   release_i,       // last beat of a result read out
     input logic [CoreIdxBits-1:0] release_core_i,
     input logic                   release_slot_i,
@@ -62,6 +70,7 @@ module slx_cpl_slots #(
   localparam int unsigned BankDepth = 2 * SlotDepth;  // sweep length
   localparam int unsigned ZeroRows = 3 * FW / 2;  // rows a result can occupy
   localparam int unsigned ZeroBits = $clog2(ZeroRows + 1);
+  localparam int unsigned CtxIdxBits = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
 
   typedef enum logic [2:0] {
     SLOT_FREE,
@@ -89,23 +98,58 @@ module slx_cpl_slots #(
 
   assign clear_done_o = clear_done_q;
 
+  // Context numbers above the build's are never issued, so their top bits are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [CtxIdxBits-1:0] ctx_index(input logic [CtxBits-1:0] ctx);
+    return (NUM_CTX > 1) ? CtxIdxBits'(ctx) : '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // older slot first
+  function automatic logic choose(input logic [1:0] ok, input logic older);
+    return ok[older] ? older : !older;
+  endfunction
+
   // SLOT STATE
+  // The two slots of a core drain in any order, the older one first, so a
+  // slot waiting for the key port never holds up the other. An ABORTED
+  // result takes no slot. Its record and its status-only packet wait in the
+  // core's bypass register, and neither waits for the key port.
   slot_state_e [NUM_CORES-1:0][1:0] state_q;
   slot_info_t [NUM_CORES-1:0][1:0] info_q;
   logic [NUM_CORES-1:0] fill_q;  // slot the core fills next
-  logic [NUM_CORES-1:0] drain_q;  // slot that drains next
+  logic [NUM_CORES-1:0] older_q;  // slot filled first, when both are taken
+  logic [NUM_CORES-1:0] accept;
   logic [NUM_CORES-1:0] done_take;
+  logic [NUM_CORES-1:0] bypass_take;
   slot_info_t [NUM_CORES-1:0] done_info;
   logic [NUM_CORES-1:0][1:0] key_pending_q;  // secret result not yet sent and cleared
+  logic [NUM_CORES-1:0][1:0] posted_q;  // record posted ahead of the packet
+  logic [NUM_CORES-1:0] bypass_record_q;
+  logic [NUM_CORES-1:0] bypass_packet_q;
+  slot_info_t [NUM_CORES-1:0] bypass_info_q;
+  logic [NUM_CORES-1:0][1:0] write_ok;
+  logic [NUM_CORES-1:0][1:0] key_ok;
+  logic [NUM_CORES-1:0][1:0] free_ok;  // record posted as the slot is freed
+  logic [NUM_CORES-1:0][1:0] early_ok;  // record of an aborting context, packet still due
+  logic [NUM_CORES-1:0] post_slot;
+  logic [NUM_CORES-1:0] post_bypass;
+  logic [NUM_CORES-1:0] post_early;
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_slot
     slx_result_t result;
     slx_record_t record;
+    logic aborted;
+    logic bypass_busy;
 
     assign result = res_done_i[c];
+    assign aborted = result.status == ST_ABORTED;
+    assign bypass_busy = bypass_record_q[c] || bypass_packet_q[c];
     assign res_slot_ready_o[c] = clear_done_q && (state_q[c][fill_q[c]] == SLOT_FREE);
-    assign res_done_ready_o[c] = res_slot_ready_o[c];
-    assign done_take[c] = res_done_valid_i[c] && res_done_ready_o[c];
+    assign res_done_ready_o[c] = aborted ? (clear_done_q && !bypass_busy) : res_slot_ready_o[c];
+    assign accept[c] = res_done_valid_i[c] && res_done_ready_o[c];
+    assign done_take[c] = accept[c] && !aborted;
+    assign bypass_take[c] = accept[c] && aborted;
 
     always_comb begin
       record = '0;
@@ -143,18 +187,61 @@ module slx_cpl_slots #(
             key_words: (result.write_data || result.job.ct) ? full_words : PacketBits'(1)
         };
 
-    assign head_info_o[c] = info_q[c][drain_q[c]];
-    assign head_write_o[c] = (state_q[c][drain_q[c]] == SLOT_FULL) && head_info_o[c].write;
-    assign head_key_o[c] = (state_q[c][drain_q[c]] == SLOT_FULL) && key_pending_q[c][drain_q[c]];
-    assign head_nowrite_o[c] = (state_q[c][drain_q[c]] == SLOT_FULL) && !head_info_o[c].write &&
-                               !key_pending_q[c][drain_q[c]];
+    for (genvar k = 0; k < 2; k++) begin : gen_offer
+      logic full;
+      logic aborting;
+
+      assign full = state_q[c][k] == SLOT_FULL;
+      assign aborting = abort_i[ctx_index(info_q[c][k].entry.ctx)];
+      assign write_ok[c][k] = full && info_q[c][k].write;
+      assign key_ok[c][k] = full && key_pending_q[c][k];
+      assign free_ok[c][k] = full && !info_q[c][k].write && !key_pending_q[c][k];
+      // A slot being cleared is left to post normally, so a record is never
+      // posted both early and again at the end of the clearing.
+      assign early_ok[c][k] = key_pending_q[c][k] && !posted_q[c][k] &&
+                              state_q[c][k] != SLOT_ZERO && aborting;
+    end
+
+    assign write_valid_o[c] = |write_ok[c];
+    assign write_slot_o[c] = choose(write_ok[c], older_q[c]);
+    assign write_info_o[c] = info_q[c][write_slot_o[c]];
+    assign key_valid_o[c] = |key_ok[c];
+    assign key_slot_o[c] = choose(key_ok[c], older_q[c]);
+    assign key_info_o[c] = info_q[c][key_slot_o[c]];
+
+    assign post_bypass[c] = bypass_record_q[c];
+    assign post_slot[c] = choose(free_ok[c] | early_ok[c], older_q[c]);
+    assign post_early[c] = !post_bypass[c] && early_ok[c][post_slot[c]];
+    assign post_valid_o[c] = bypass_record_q[c] || (|free_ok[c]) || (|early_ok[c]);
+    assign post_entry_o[c] = post_bypass[c] ? bypass_info_q[c].entry :
+                                              info_q[c][post_slot[c]].entry;
+
+    assign packet_valid_o[c] = bypass_packet_q[c];
+    assign packet_info_o[c] = bypass_info_q[c];
 
     always_ff @(posedge clk_i) begin
       if (done_take[c]) info_q[c][fill_q[c]] <= done_info[c];
+      if (bypass_take[c]) bypass_info_q[c] <= done_info[c];
     end
   end
 
-  assign drain_o = drain_q;
+  // BYPASS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_record_q <= '0;
+      bypass_packet_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        if (bypass_take[c]) begin
+          bypass_record_q[c] <= 1'b1;
+          bypass_packet_q[c] <= res_done_i[c].job.secret && res_done_i[c].job.key_valid;
+        end else begin
+          if (post_take_i && 32'(post_core_i) == c && post_bypass[c]) bypass_record_q[c] <= 1'b0;
+          if (packet_take_i[c]) bypass_packet_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // SLOT CLEARING
   logic [NUM_CORES-1:0][1:0][ZeroBits-1:0] zero_count_q;
@@ -172,45 +259,54 @@ module slx_cpl_slots #(
     if (!rst_ni) begin
       zero_count_q  <= '0;
       key_pending_q <= '0;
+      posted_q      <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
         for (int unsigned k = 0; k < 2; k++) begin
           zero_count_q[c][k] <= (state_q[c][k] == SLOT_ZERO) ? zero_count_q[c][k] + 1'b1 : '0;
           if (done_take[c] && fill_q[c] == 1'(k)) key_pending_q[c][k] <= res_done_i[c].job.secret;
           if (zero_end[c][k]) key_pending_q[c][k] <= 1'b0;
+          if (done_take[c] && fill_q[c] == 1'(k)) begin
+            posted_q[c][k] <= 1'b0;
+          end else if (post_take_i && 32'(post_core_i) == c && post_early[c] && post_slot[c] == 1'(k)) begin
+            posted_q[c][k] <= 1'b1;
+          end
         end
       end
     end
   end
 
   // SLOT UPDATE
+  // The fill pointer moves to a free slot only while its own slot is taken,
+  // which the core never writes into, so it never moves under a result.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= '{default: '{default: SLOT_FREE}};
       fill_q  <= '0;
-      drain_q <= '0;
+      older_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
         if (done_take[c]) begin
           state_q[c][fill_q[c]] <= SLOT_FULL;
           fill_q[c] <= !fill_q[c];
+          older_q[c] <= (state_q[c][!fill_q[c]] == SLOT_FREE) ? fill_q[c] : !fill_q[c];
+        end else if (state_q[c][fill_q[c]] != SLOT_FREE && state_q[c][!fill_q[c]] == SLOT_FREE) begin
+          fill_q[c] <= !fill_q[c];
         end
         if (key_start_i && 32'(key_pick_i) == c) begin
-          state_q[c][drain_q[c]] <= SLOT_KEY;
+          state_q[c][key_slot_o[c]] <= SLOT_KEY;
         end
         if (key_end_i && 32'(key_core_i) == c) begin
           state_q[c][key_slot_i] <= SLOT_ZERO;
         end
         for (int unsigned k = 0; k < 2; k++) begin
-          if (zero_end[c][k]) state_q[c][k] <= SLOT_FULL;
+          if (zero_end[c][k]) state_q[c][k] <= posted_q[c][k] ? SLOT_FREE : SLOT_FULL;
         end
         if (load_result_i && 32'(write_core_i) == c) begin
-          state_q[c][drain_q[c]] <= SLOT_ISSUED;
-          drain_q[c] <= !drain_q[c];
+          state_q[c][write_slot_o[c]] <= SLOT_ISSUED;
         end
-        if (nowrite_take_i && 32'(nowrite_core_i) == c) begin
-          state_q[c][drain_q[c]] <= SLOT_FREE;
-          drain_q[c] <= !drain_q[c];
+        if (post_take_i && 32'(post_core_i) == c && !post_bypass[c] && !post_early[c]) begin
+          state_q[c][post_slot[c]] <= SLOT_FREE;
         end
         if (release_i && 32'(release_core_i) == c) begin
           state_q[c][release_slot_i] <= SLOT_FREE;
@@ -284,6 +380,7 @@ module slx_cpl_slots #(
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core_asserts
     assign word_ok[c] = !res_wr_valid_i[c] ||
                         (res_slot_ready_o[c] && 32'(res_wr_addr_i[c]) < 3 * FW);
+    `SLX_ASSERT(AbortedHasNoData, !bypass_take[c] || !res_done_i[c].write_data, clk_i, rst_ni)
     `SLX_ASSERT_HANDSHAKE(ResultDoneStable, res_done_valid_i[c], res_done_ready_o[c], res_done_i[c],
                           clk_i, rst_ni)
   end
@@ -291,7 +388,7 @@ module slx_cpl_slots #(
   `SLX_ASSERT(WordIntoOpenSlot, &word_ok, clk_i, rst_ni)
   `SLX_ASSERT(IssuedSlotReadOut, !data_read_i || state_q[data_core_i][data_slot_i] == SLOT_ISSUED,
               clk_i, rst_ni)
-  `SLX_ASSERT(KeyReadsSecret, !key_start_i || head_info_o[key_pick_i].write == 1'b0, clk_i, rst_ni)
+  `SLX_ASSERT(KeyReadsSecret, !key_start_i || key_info_o[key_pick_i].write == 1'b0, clk_i, rst_ni)
   `SLX_ASSERT(QuietUntilSwept, clear_done_q || res_slot_ready_o == '0, clk_i, 1'b1)
 
 `ifndef SLX_RAM_MACRO

@@ -20,10 +20,10 @@ module slx_cpl_writer #(
     input  slx_cpl_pkg::cpl_entry_t rec_entry_i,
     output logic                    rec_ready_o,
 
-    // head slots
-    input slx_cpl_pkg::slot_info_t [NUM_CORES-1:0] head_info_i,
-    input logic                    [NUM_CORES-1:0] head_write_i,
-    input logic                    [NUM_CORES-1:0] drain_i,
+    // results to write, one slot offered per core
+    input logic                    [NUM_CORES-1:0] write_valid_i,
+    input logic                    [NUM_CORES-1:0] write_slot_i,
+    input slx_cpl_pkg::slot_info_t [NUM_CORES-1:0] write_info_i,
 
     // slot moves and RAM reads
     output logic                                                    load_result_o,
@@ -169,7 +169,7 @@ module slx_cpl_writer #(
   logic wr_take;
   logic [$clog2(JobDepth + 1)-1:0] job_count;
   logic job_ready;
-  // Only the memory fields of the head slot are read here.
+  // Only the memory fields of the slot are read here.
   /* verilator lint_off UNUSEDSIGNAL */
   slot_info_t write_info;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -177,13 +177,13 @@ module slx_cpl_writer #(
   slx_rr_pick #(
       .N(NUM_CORES)
   ) u_write_pick (
-      .request_i(head_write_i),
+      .request_i(write_valid_i),
       .last_i   (write_last_q),
       .found_o  (write_found),
       .index_o  (write_core)
   );
 
-  assign write_info = head_info_i[write_core];
+  assign write_info = write_info_i[write_core];
   assign wr_take = wr_req_valid_q && wr_req_ready_i;
   assign can_load = (!wr_req_valid_q || wr_req_ready_i) &&
                     (32'(inflight_count) + 32'(wr_req_valid_q) < InflightDepth) &&
@@ -234,7 +234,7 @@ module slx_cpl_writer #(
           route: '{
               is_record: 1'b0,
               core: write_core,
-              slot: drain_i[write_core],
+              slot: write_slot_i[write_core],
               field_beats: write_info.field_beats,
               three: write_info.three
           },

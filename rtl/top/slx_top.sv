@@ -472,6 +472,7 @@ module slx_top
       .rst_ni              (rst_n),
       .clear_done_o        (cpl_clear_done),
       .cfg_i               (ctx_cfg),
+      .abort_i             (abort),
       .res_slot_ready_o    (res_slot_ready),
       .res_wr_valid_i      (res_wr_valid),
       .res_wr_addr_i       (res_wr_addr),

@@ -63,6 +63,7 @@ module tb_slx_cpl;
   logic [15:0] coal_timeout;
   axi_req_t axi_req;
   axi_rsp_t axi_rsp;
+  logic [NUM_CTX-1:0] abort;
 
   slx_cpl #(
       .W        (W),
@@ -73,6 +74,7 @@ module tb_slx_cpl;
       .rst_ni              (rst_n),
       .clear_done_o        (clear_done),
       .cfg_i               (cfg),
+      .abort_i             (abort),
       .res_slot_ready_o    (res_slot_ready),
       .res_wr_valid_i      (res_wr_valid),
       .res_wr_addr_i       (res_wr_addr),
@@ -381,6 +383,22 @@ module tb_slx_cpl;
     end
   end
 
+  // ABORTING CONTEXTS
+  // Only the timing of records changes while a context aborts, so contexts
+  // enter and leave it at random.
+  int unsigned early_posts = 0;
+  int unsigned bypassed = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      abort <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CTX; c++) if (chance(1)) abort[c] <= !abort[c];
+      if (u_dut.nowrite_take && u_dut.u_slots.post_early[u_dut.nowrite_core]) early_posts++;
+      bypassed += $countones(u_dut.u_slots.bypass_take);
+    end
+  end
+
   // KEY PACKETS
   // One packet per secret job: its fields when it has data, else one zero word
   // (fast) or the full length of zeros (constant-time).
@@ -669,7 +687,14 @@ module tb_slx_cpl;
     for (int unsigned t = 0; t < limit && !all_done(); t++) @(posedge clk);
     gen_on = 0;
     check(all_done(), $sformatf("jobs still open after %0d cycles", limit));
+    for (int unsigned t = 0; t < 5000 && keys_busy(); t++) @(posedge clk);
+    check(!keys_busy(), "a key packet is missing after the last record");
   endtask
+
+  function automatic bit keys_busy();
+    foreach (key_busy[i]) if (key_busy[i]) return 1;
+    return 0;
+  endfunction
 
   initial begin
     seed(64'd7_1305);
@@ -740,10 +765,13 @@ module tb_slx_cpl;
     check(write_errors > 0 && record_errors > 0, "error responses not exercised");
     check(irq_events > 0, "no interrupt event");
     check(key_packets > 20, $sformatf("only %0d key packets", key_packets));
+    check(early_posts > 0 && bypassed > 0, $sformatf(
+          "%0d early secret records, %0d bypassed ABORTED results", early_posts, bypassed));
     check(sweeps_checked == 4 * NUM_CORES, $sformatf("%0d sweeps checked", sweeps_checked));
     $display(
-        "completions %0d, notices %0d, record errors %0d, results %0d, write errors %0d, irq events %0d, key packets %0d",
-        jobs_done, notices, record_errors, results_checked, write_errors, irq_events, key_packets);
+        "completions %0d, notices %0d, record errors %0d, results %0d, write errors %0d, irq events %0d, key packets %0d, early records %0d, bypassed %0d",
+        jobs_done, notices, record_errors, results_checked, write_errors, irq_events, key_packets,
+        early_posts, bypassed);
     finish();
   end
 
