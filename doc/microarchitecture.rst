@@ -305,6 +305,7 @@ slx_cpl
 
    output logic                        clear_done_o,
    input  slx_ctx_cfg_t    [NX-1:0]    cfg_i,
+   input  logic            [NX-1:0]    abort_i,        // context is aborting
    // per core result slots
    output logic            [NC-1:0]    res_slot_ready_o,
    input  logic            [NC-1:0]    res_wr_valid_i,
@@ -354,6 +355,10 @@ secret results to ``slx_key`` as packets. ``slx_cpl_writer`` issues result
 and record writes to the DMA and streams their data. The top level merges
 finished jobs into ``slx_cpl_reorder``, counts posted records and feeds
 ``slx_cpl_irq``.
+The split itself changed no behaviour. Yosys proved the split unit
+equivalent to the single module it replaced (flattened, ``equiv_make``,
+``equiv_simple -seq 2``, ``equiv_induct``, ``equiv_status -assert``) at W =
+128 with one core and eight contexts, before the key-stream change below.
 
 ``slx_cpl`` holds two result slots per core. Its reorder storage holds
 ``2**clog2(J)`` records per context (``J = CreditJobs``), indexed by the low
