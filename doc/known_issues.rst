@@ -495,9 +495,11 @@ Weaknesses and open points
   key manager. Ending such a job as ABORTED is a change to ``slx_seq``,
   which has not been made.
 - No top test stalls the key result stream on one context's packet while
-  another context aborts. ``unit_cpl`` exercises the early records and the
-  bypassed ABORTED results with random aborts and a random ready on the key
-  port, but not a long stall.
+  another context aborts. ``unit_cpl`` holds the key port's ready low while
+  every context aborts and checks that every record is still posted and
+  every packet follows once the stall ends. Its stand-in cores produce
+  secret jobs that end ABORTED in that phase, because a finished secret job
+  waiting for a slot is the ``slx_seq`` case above.
 - The cycle count of a constant-time secret job includes the key manager's
   answer and the key result stream's backpressure, so it is fixed only for a
   key manager of fixed timing.

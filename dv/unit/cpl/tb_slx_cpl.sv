@@ -168,6 +168,7 @@ module tb_slx_cpl;
   int unsigned jobs_left = 0;
   int unsigned jobs_done = 0;
   bit gen_on = 0;
+  bit stall_phase = 0;  // key port stalled, every context aborting
 
   function automatic int unsigned ring_size(input int unsigned c);
     return 1 << cfg[c].cq_log2;
@@ -264,6 +265,10 @@ module tb_slx_cpl;
         key_count[free_id] = 0;
         j.job.key_valid = 1'b1;
         j.job.key_id = KeyIdBits'(free_id);
+        if (stall_phase) begin
+          j.status = ST_ABORTED;
+          j.write_data = 0;
+        end
       end
     end
 
@@ -335,9 +340,10 @@ module tb_slx_cpl;
               core_state[k] = CORE_RUN;
             end
           end
+          // An aborted job hands over its status without waiting for a slot.
           CORE_RUN: begin
             if (core_wait[k] > 0) core_wait[k]--;
-            else core_state[k] = CORE_SLOT;
+            else core_state[k] = (jobs[core_job[k]].status == ST_ABORTED) ? CORE_DONE : CORE_SLOT;
           end
           CORE_SLOT: begin
             if (res_slot_ready[k]) begin
@@ -393,7 +399,8 @@ module tb_slx_cpl;
     if (!rst_n) begin
       abort <= '0;
     end else begin
-      for (int unsigned c = 0; c < NUM_CTX; c++) if (chance(1)) abort[c] <= !abort[c];
+      if (stall_phase) abort <= '1;
+      else for (int unsigned c = 0; c < NUM_CTX; c++) if (chance(1)) abort[c] <= !abort[c];
       if (u_dut.nowrite_take && u_dut.u_slots.post_early[u_dut.nowrite_core]) early_posts++;
       bypassed += $countones(u_dut.u_slots.bypass_take);
     end
@@ -406,7 +413,7 @@ module tb_slx_cpl;
     if (!rst_n) begin
       key_ready <= 1'b0;
     end else begin
-      key_ready <= chance(70);
+      key_ready <= !stall_phase && chance(70);
       if (key_valid && key_ready) begin
         int unsigned words_per_field;
         int unsigned fields;
@@ -681,14 +688,17 @@ module tb_slx_cpl;
     return jobs_left == 0;
   endfunction
 
-  task automatic run_jobs(input int unsigned count, input int unsigned limit);
+  task automatic run_jobs(input int unsigned count, input int unsigned limit,
+                         input bit wait_keys = 1);
     jobs_left = count;
     gen_on = 1;
     for (int unsigned t = 0; t < limit && !all_done(); t++) @(posedge clk);
     gen_on = 0;
     check(all_done(), $sformatf("jobs still open after %0d cycles", limit));
-    for (int unsigned t = 0; t < 5000 && keys_busy(); t++) @(posedge clk);
-    check(!keys_busy(), "a key packet is missing after the last record");
+    if (wait_keys) begin
+      for (int unsigned t = 0; t < 5000 && keys_busy(); t++) @(posedge clk);
+      check(!keys_busy(), "a key packet is missing after the last record");
+    end
   endtask
 
   function automatic bit keys_busy();
@@ -756,6 +766,16 @@ module tb_slx_cpl;
     @(posedge clk);
     configure(1);
     run_jobs(600, 400_000);
+
+    // Every record must still be posted while the key manager takes no
+    // result word, because every context is aborting.
+    stall_phase = 1;
+    repeat (2) @(posedge clk);
+    run_jobs(300, 200_000, 0);
+    check(keys_busy(), "the stall phase sent no secret job");
+    stall_phase = 0;
+    for (int unsigned t = 0; t < 20000 && keys_busy(); t++) @(posedge clk);
+    check(!keys_busy(), "a key packet is missing after the stall");
 
     for (int unsigned i = 0; i < 4; i++) begin
       check(counts_seen[i] == counts_expected[i], $sformatf(
