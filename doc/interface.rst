@@ -134,9 +134,10 @@ word per cycle.
   never appears on ``key_req`` with an ID that was on ``key_in_id_i``, with
   ``key_in_valid_i`` high, in the cycle before.
 - Every request that the key manager accepted gets exactly one result packet
-  with its ID. A packet is sent when the job's result leaves its result slot.
-  Packets of different requests go out in the order their jobs finish, which
-  need not be the order of the requests.
+  with its ID. A packet is sent when the job's result leaves its result
+  slot, and that of an ABORTED job, which takes no slot, after it leaves the
+  core. Packets of different requests may go out in any order, and the words
+  of one packet are never interleaved with those of another.
 - A job that ends with DONE or NOT_INVERTIBLE returns its result fields as
   64-bit words in the memory layout below, ``F/8`` words per field. Every
   other outcome sends a status-only packet. It is one word of zero data for a
