@@ -347,8 +347,11 @@ fail or have not run:
   checks on a registered copy of the status. An earlier run at 45%, with the
   reset minimum at 20 ps, was stopped after 80 minutes of detailed routing
   with 4,104 violations open. The RTL now registers the result of both
-  checks and performs the write a cycle later, and the unit has not been
-  laid out since.
+  checks and performs the write a cycle later. Synthesis of the unit alone
+  (``syn/synth.sh slx_regs`` at W = 128, one core, eight contexts, before
+  placement) gives +226.7 ps on the check into the registered result and
+  +464.2 ps from ``status_i`` to the configuration outputs, which had
+  +158.2 ps before the change. The unit has not been laid out since.
 - ``check:pnr_slx_chk``: setup fails at WC from ``power_residue_i`` through
   the rotation of the residue of g into ``port_ok_q``, by 116.9 ps after
   clock tree synthesis and 156.4 ps after global routing (hold +5.7 ps). In
