@@ -56,6 +56,12 @@ Register port (AXI4-Lite slave)
   order. The engine has at most one write and one read in progress and
   answers each with one response. Reads and writes are independent, except
   that a read issued after a write's B response sees the write's effect.
+- A write is performed in the cycle after the later of its AW and W
+  handshakes, and ``s_axil_bvalid_o`` rises in the next cycle. Writes of
+  SQ_TAIL, CQ_HEAD and DBG_CTRL are performed and answered one cycle later.
+  A read returns the value a register holds in the cycle after its AR
+  handshake, and ``s_axil_rvalid_o`` rises in the next cycle, except for the
+  debug data read described under State readout.
 - An access to an unmapped address answers SLVERR (reads return zero).
 - Every refused access answers SLVERR and has no effect.
 
@@ -128,9 +134,10 @@ word per cycle.
   never appears on ``key_req`` with an ID that was on ``key_in_id_i``, with
   ``key_in_valid_i`` high, in the cycle before.
 - Every request that the key manager accepted gets exactly one result packet
-  with its ID. A packet is sent when the job's result leaves its result slot.
-  Packets of different requests go out in the order their jobs finish, which
-  need not be the order of the requests.
+  with its ID. A packet is sent when the job's result leaves its result
+  slot, and that of an ABORTED job, which takes no slot, after it leaves the
+  core. Packets of different requests may go out in any order, and the words
+  of one packet are never interleaved with those of another.
 - A job that ends with DONE or NOT_INVERTIBLE returns its result fields as
   64-bit words in the memory layout below, ``F/8`` words per field. Every
   other outcome sends a status-only packet. It is one word of zero data for a
@@ -160,6 +167,17 @@ Errors, timeout and abort
 - An abort of the owning context ends an open request at once, and the job
   ends as ABORTED within the abort bound whether or not the key manager
   answers.
+- An abort never cuts a result packet. A packet that has started on
+  ``key_out`` is sent whole, however long the key manager holds
+  ``key_out_ready_i`` low.
+- A record of an aborting context never waits for a packet of another
+  context. While the result stream is stalled, result writes and the
+  records of public jobs and of aborting contexts go on. The packet of an
+  ABORTED job, and the packet of any secret job whose context is aborting,
+  may go out after the job's record. Such a packet is still sent exactly
+  once, and its ID is not issued again until it has been sent. The record
+  of any other secret job waits for its own packet, which can wait behind
+  another context's packet.
 - A request that has ended is closed. Words that arrive later with its ID
   are accepted and dropped, as is every word whose ID belongs to no open
   request. Each dropped word increments KEY_DROPPED (offset 0x024, RO,
@@ -205,7 +223,8 @@ Core registers, CPA, checker   Before the core hands its result on       ``Z_cor
 
 A staging slot takes no new job and a result slot takes no new result until
 their clearing ends. The record of a secret job is posted after its result
-slot is cleared. Because all three counts depend only on W, a constant-time
+slot is cleared, except while its context is aborting. An ABORTED job takes
+no result slot, so nothing is cleared for it there. Because all three counts depend only on W, a constant-time
 secret job keeps a cycle count that depends only on opcode, declared width
 and the timing of the key manager.
 
@@ -321,13 +340,16 @@ Doorbell and completion head rules:
 - A write of SQ_TAIL with value ``T'`` is accepted when the context is ACTIVE,
   ``T' < 2*S`` and ``(T' - head) mod 2S`` is at least ``(T - head) mod 2S``
   and at most ``S``, where ``T`` is the old tail and ``head`` the submission
-  head in the cycle of the write. Otherwise it is refused, and the context
+  head in the cycle of the check. Otherwise it is refused, and the context
   enters ERROR, except during ABORTING, where the write is refused and the
   state does not change.
 - A write of CQ_HEAD with value ``H'`` is accepted when ``H' < 2*Sc`` and
   ``(tail - H') mod 2Sc`` is at most ``(tail - H) mod 2Sc``, where ``tail`` is
-  the completion tail in the cycle of the write. Otherwise it is refused and
+  the completion tail in the cycle of the check. Otherwise it is refused and
   the context enters ERROR.
+- Both writes are checked in the cycle after the later of their AW and W
+  handshakes, and they are performed one cycle after the check. The state,
+  head and tail of the check cycle decide the outcome.
 - A context in ERROR fetches nothing more. Jobs already accepted complete
   normally. Software leaves ERROR by clearing enable once the context is
   idle.
@@ -425,8 +447,8 @@ later DBG_CTRL write clears it or debug stops being permitted through the
 strap, the lock or reset. A secret job never clears it.
 
 We get this from the timing of DBG_CTRL writes. A DBG_CTRL write is
-performed in the second cycle after its AW and W have both been accepted,
-one cycle later than other writes. In that cycle a write that sets a halt
+performed in the second cycle after its AW and W have both been accepted.
+In that cycle a write that sets a halt
 bit already keeps slx_ring from assigning a secret job to the core it names,
 and the write is refused with SLVERR if that core has a secret job or has
 been assigned one that is not yet staged.
@@ -705,6 +727,9 @@ Where requests meet on one address or resource the outcome is:
   wins, as given under Interrupts.
 - A key request ID issued again against a word of the ended request with
   that ID: the word is dropped, as given under Errors, timeout and abort.
+- A record of an aborting context against a result packet of another
+  context stalled on ``key_out``: the record is posted without waiting, as
+  given under Errors, timeout and abort.
 
 Interrupts
 ----------
@@ -716,35 +741,56 @@ or at once for a record of a descriptor with the irq flag. Setting the bit
 resets the count and the timer. The error bit is set when the context enters
 ERROR.
 
-The timing below is proposed and is what the top-level tests check. A record
-counts in the cycle its write response is received, and the timer of a
-context starts in that cycle for its first unreported record. A bit is set,
-and ``irq_o`` rises if the bit is enabled, 1 to 16 cycles after the event:
-
-- the write response of the record that reaches COAL_COUNT or carries the irq
-  flag;
-- COAL_TIMEOUT cycles after the write response of the first unreported
-  record;
-- the error response of a record write, or the acceptance (AW and W both
-  taken) of a register write that moves the context to ERROR;
-- for ``irq_o`` alone, the acceptance of an IRQ_MASK write that enables a bit
-  already set.
-
-``irq_o`` falls within 16 cycles of the acceptance of the IRQ_STATUS or
-IRQ_MASK write that leaves no enabled bit set. A record counts whether or not
+A record counts in the cycle of the B handshake of its write on the memory
+port, if the response is OKAY. A record whose write gets SLVERR or DECERR
+does not count and sets the error bit instead. A record counts whether or not
 its completion bit is already set, and the mask has no effect on the count or
-the timer.
+the timer. Enabling a context discards its count and its timer.
 
-An IRQ_STATUS write clears a bit only if no event sets that bit in the cycle
-the write is performed. When the two meet, the event wins and the bit stays
-set, so no event is lost. The write is performed in the cycle after its AW
-and W have both been accepted. Seen at the ports:
+Interrupt timing
+~~~~~~~~~~~~~~~~
 
-- a bit whose event comes in or after the cycle in which the write's AW and
-  W have both been accepted reads 1 after the write's response;
-- a bit whose last event came more than 16 cycles before that cycle reads 0
-  after the response, if the write had it set to 1;
-- for an event between the two, either outcome is allowed.
+The path from an event to ``irq_o`` has no arbitration, so every delay below
+is exact. Cycle ``t`` is the cycle of the event's handshake, that is, the
+cycle at whose closing clock edge valid and ready are both high. For a
+register write it is the cycle of the later of its AW and W handshakes.
+``irq_o`` takes its new value in the cycle given, and IRQ_STATUS holds a bit
+that an event sets from that cycle on.
+
+=========================================  ==========================================  ==============
+Event                                      Cycle ``t``                                 ``irq_o`` in
+=========================================  ==========================================  ==============
+Record that reaches COAL_COUNT             B handshake of the record write             ``t + 3``
+Record of a descriptor with the irq flag   B handshake of the record write             ``t + 3``
+Coalescing timeout                         B handshake of the first unreported record  ``t + C + 3``
+Record write answered SLVERR or DECERR     B handshake of the record write             ``t + 3``
+Refused SQ_TAIL or CQ_HEAD write that      AW and W both accepted                      ``t + 4``
+sets the error bit
+IRQ_STATUS write                           AW and W both accepted                      ``t + 2``
+IRQ_MASK write                             AW and W both accepted                      ``t + 2``
+=========================================  ==========================================  ==============
+
+``C`` is COAL_TIMEOUT. A write of IRQ_STATUS or IRQ_MASK changes ``irq_o`` in
+the cycle in which ``s_axil_bvalid_o`` rises. A bit that is already set, or
+masked, leaves ``irq_o`` as it is.
+
+- The timer of a context starts at the B handshake of its first record after
+  the last completion event or after the context was enabled. Its event
+  reports every record whose B handshake is in cycle ``t + C`` or earlier. A
+  record in cycle ``t + C + 1`` starts a new count and a new timer.
+- A COAL_COUNT write is compared at the next record, which raises the event
+  if the count has already reached the new value.
+- A COAL_TIMEOUT write accepted in cycle ``w`` applies to a timer that is
+  already running. Its event then changes ``irq_o`` in the later of cycles
+  ``t + C + 3`` (with the new ``C``) and ``w + 4``. The timer keeps counting
+  while COAL_TIMEOUT is 0, modulo 2^16.
+
+An IRQ_STATUS write clears its bits in cycle ``t + 2`` of the table, the
+cycle after it is performed. An event that sets a bit in that cycle or later
+leaves the bit set, so no event is lost. An event that set the bit in cycle
+``t + 1`` or earlier is cleared by the write if the write has the bit at 1.
+For a record response in cycle ``b`` and a clear accepted in cycle ``t``, the
+bit therefore reads 1 after the clear exactly when ``b >= t - 1``.
 
 Core zeroization
 ----------------
