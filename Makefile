@@ -7,8 +7,20 @@ JOBS ?= $(shell nproc)
 
 BUILD := build
 RUN := scripts/run_check.sh
+# Sub-makes of one invocation share its ID, so make mutants finds the checks
+# that this invocation has already recorded.
+ifndef RUN_ID
 RUN_ID := $(shell date +%s.%N)-$(shell echo $$$$)
+endif
+export RUN_ID
 export TMPDIR ?= /tmp
+
+# The Verilator C++ builds go through ccache where it is installed. The cache
+# sits in build/, so a run needs no HOME, and the mutant copies share it.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+export OBJCACHE := ccache
+export CCACHE_DIR := $(abspath $(BUILD))/ccache
+endif
 
 SIMARGS := +verilator+rand+reset+2 +verilator+seed+7
 # A 2048-bit build fills four 2052-bit candidate vectors with one '0, which
@@ -28,11 +40,19 @@ CORE_CONFIGS := core_w8:-GW=8 core_w16:-GW=16 core_w64:-GW=64 core_w1024:-GW=102
 
 .PHONY: all ci lint test elab formal formal-ci formal-quick mutants nct perf faults synth pnr clean summary \
 	test-model test-unit test-core test-top results-clear coverage mutant-proofs \
-	test-coverage coverage-check
+	test-coverage coverage-check ci-side $(UNIT_TESTS)
 
 all: ci
 
-ci: results-clear lint test-coverage coverage-check elab formal-quick mutants summary
+# The model tests, elaboration and proofs are single-threaded, so they run
+# niced beside the simulator builds and take the cycles of an idle core.
+ci: results-clear
+	@nice -n 10 $(MAKE) --no-print-directory ci-side >$(BUILD)/ci_side.log 2>&1 & side=$$!; \
+	  $(MAKE) --no-print-directory lint test-coverage coverage-check; \
+	  wait $$side; cat $(BUILD)/ci_side.log
+	@$(MAKE) --no-print-directory mutants summary
+
+ci-side: test-model elab formal-quick mutant-proofs
 
 $(BUILD):
 	@mkdir -p $(BUILD)
@@ -76,13 +96,24 @@ test-model:
 CPL_UNIT_FILES := dv/unit/common/tb_util_pkg.sv dv/unit/common/tb_axi_mem.sv \
 	formal/slx_fv_order_cpl_props.sv formal/slx_fv_order_cpl_bind.sv
 
+UNIT_TESTS := unit-ring unit-cpl unit-stage unit-red-loop unit-dma unit-key unit-fifo
+
 test-unit:
+	@$(MAKE) --no-print-directory -j $(JOBS) $(UNIT_TESTS)
+
+unit-fifo:
 	@$(RUN) unit_fifo scripts/unit.sh fifo
+unit-ring:
 	@$(RUN) unit_ring scripts/unit.sh ring formal/slx_fv_order_ring_props.sv formal/slx_fv_order_ring_bind.sv
+unit-stage:
 	@$(RUN) unit_stage scripts/unit.sh stage
+unit-red-loop:
 	@$(RUN) unit_red_loop scripts/unit.sh red_loop formal/slx_fv_red_props.sv formal/slx_fv_ctl_props.sv formal/slx_fv_red_bind.sv
+unit-dma:
 	@$(RUN) unit_dma scripts/unit.sh dma dv/unit/common/tb_util_pkg.sv dv/unit/common/tb_axi_mem.sv
+unit-cpl:
 	@$(RUN) unit_cpl scripts/unit.sh cpl $(CPL_UNIT_FILES)
+unit-key:
 	@$(RUN) unit_key scripts/unit.sh key
 
 test-core:
@@ -114,14 +145,18 @@ formal-quick:
 mutants:
 	@$(RUN) mutants $(PYTHON) scripts/mutants.py run --jobs $(JOBS) --run-id $(RUN_ID)
 
-mutant-proofs:
-	@scripts/mutant_proofs.sh
+# Every row of the mutant table with a proof is a check of its own, and
+# make mutants passes such a survivor only on this run's proof.
+MUTANT_PROOFS = $(shell awk -F'\t' 'NR > 1 && $$9 != "" {print $$1}' dv/mutants/mutants.tsv)
+
+mutant-proofs: | $(BUILD)
+	@printf '%s\n' $(MUTANT_PROOFS) | xargs -P $(JOBS) -I{} $(RUN) mutant_proof_{} scripts/mutant_proofs.sh {}
 
 # COVERAGE
 # make ci runs the tests once with coverage on, then checks the merged data.
 test-coverage:
 	@rm -rf $(BUILD)/coverage
-	@COVERAGE=1 $(MAKE) --no-print-directory test
+	@COVERAGE=1 $(MAKE) --no-print-directory test-unit test-core test-top
 
 coverage-check:
 	@$(RUN) coverage scripts/coverage.sh 90

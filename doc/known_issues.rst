@@ -58,16 +58,10 @@ Failing checks
 --------------
 
 No check of ``make ci`` is known to fail. The mutant rows m01, m06 and m22
-pass on the equivalence proofs named in the proof column of the mutant
-table, and m04 on its waiver.
+pass on the SymbiYosys equivalence proofs that ``make ci`` runs as the checks
+``mutant_proof_m01``, ``mutant_proof_m06`` and ``mutant_proof_m22``, and m04
+on its waiver.
 
-- ``make mutants`` takes the proof column as given and does not rerun the
-  proofs. A change to ``slx_ctl`` or ``slx_chk`` that broke an equivalence
-  would leave its row passing until ``make mutant-proofs`` is run, and that
-  target is not part of ``make ci``.
-- The mutant proofs are SymbiYosys miters, not eqy or mcy runs. The
-  induction of eqy assumes that matched signals are always equal, and the
-  registers that differ in these rows are equal only in some states.
 - m04 remains waived on reasoning alone, with no proof.
 
 Proofs not closed
@@ -399,6 +393,39 @@ power-up states give the right result, and the control outputs then turn X
 about 50 cycles after the doorbell. Traced back from ``m_axi_awvalid_o``,
 that X leads into the core and not to a flop without reset in ``slx_cpl``
 or the DMA.
+
+We traced the X into the core on small netlists from the same synthesis
+script: ``slx_red_bezout`` at W = 8 with the parameters of y (``syn/synth.sh
+slx_red_bezout rtl/common.f rtl/core.f W=8 Minus=0 Primary=0 InitOne=0``,
+787 cells) and ``slx_red`` at W = 8 flattened (5,440 cells). With every flop,
+constant and partner input at X and only the init line selected, the sum
+vector of y is still all X after the clock, while its carry vector becomes
+zero. In the flattened ``slx_red``, a clear, a constant load and the init
+leave the sum vectors of all four Bezout variables X. An evaluation of the
+netlist that is exact for each cell (every X input tried at 0 and 1 against
+the Liberty function) gives the same X as the Icarus models, so no cell
+model is pessimistic. The X comes from the structure that synthesis builds:
+
+- The shift-by-3 lines for k = -2 and k = +2 (select lines 8 and 12) read the
+  same tree bit in opposite polarity, because a negative multiple enters its
+  tree inverted. At bit 5 of the trees of y this bit is
+  z = s[5] ^ c[5] ^ b0[4], with s and c the state of y.
+- Synthesis shares z between the two lines and builds ``sel[8] & !z |
+  sel[12] & z`` as an ``OA21x2_ASAP7_75t_R`` (instance ``_1253_``, with
+  ``A1 = sel_i[8]``, ``A2 = z`` from an ``XNOR2x2`` and ``B`` from a
+  ``NAND2x1`` of ``!sel_i[12]`` and z). The data bit z has become the select
+  of a mux between two select lines.
+- With both lines at 0 this cell computes z & !z. That is 0 for either value
+  of z but X in three-valued simulation. It is the first cell at which the X
+  passes a known select. The other nets that are X but constant start at
+  ``AO221x1`` and ``OA21x2`` cells of the same kind.
+
+The RTL reads only the selected line, because each candidate is ANDed with
+its own select bit and the init and clear candidates are constants. No
+register that the job start leaves unloaded reaches the next state, so the
+RTL is not changed and the gate-level run keeps its two random power-up
+states. A run from X would need reset state flops in ``slx_red``, which the
+datapath avoids, or a netlist that keeps the select gates apart.
 
 Weaknesses and open points
 --------------------------

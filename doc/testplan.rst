@@ -347,8 +347,8 @@ anything, each script adds the runs it will start to
 counting off for ``dv/`` and ``formal/``, because the testbench counters only
 slow the runs. Covergroups are not affected by it.
 
-``make ci`` runs the tests once in this way and then the recorded check
-``coverage`` (``scripts/coverage.sh``). ``make coverage`` runs the same two
+``make ci`` runs the unit, core and top-level tests once in this way and
+then the recorded check ``coverage`` (``scripts/coverage.sh``). ``make coverage`` runs the same two
 steps on its own and prints the figures. ``make test`` builds without
 coverage, and the mutant runner still takes its commands from its dry run.
 
@@ -631,8 +631,13 @@ A row that no check kills passes only with an equivalence proof in the
 proof column or a reason in the waiver column:
 
 - m04 (``slx_cpl``) is the one waiver, on reasoning that the table gives.
-- m01, m06 and m22 are proved equivalent to the RTL. ``make mutants`` takes
-  the proof column as given, and ``make mutant-proofs`` reruns the proofs.
+- m01, m06 and m22 are proved equivalent to the RTL. ``make ci`` runs each
+  proof as a check of its own (``mutant_proof_m01`` and so on, from
+  ``make mutant-proofs``) before ``make mutants``, and a survivor with a
+  proof passes only when its proof passed in the same run. ``make mutants``
+  alone runs the proof of such a row itself. A change to ``slx_ctl`` or
+  ``slx_chk`` that breaks an equivalence therefore fails both the proof
+  check and the row.
 
 Each proof is a miter of the unit against its mutated copy, with the two
 driven by the same free inputs and every output compared in every cycle.

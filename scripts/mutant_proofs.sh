@@ -1,11 +1,10 @@
 #!/usr/bin/env bash
 # Proves surviving mutants equivalent to the RTL with a SymbiYosys miter.
-# Usage: mutant_proofs.sh [ID ...]
+# Usage: mutant_proofs.sh ID...
 set -u
 out=build/mutant_proofs
 mkdir -p "$out"
-ids=("$@")
-[ ${#ids[@]} -eq 0 ] && ids=(m01 m06 m22)
+[ $# -gt 0 ] || { echo "usage: mutant_proofs.sh ID..."; exit 1; }
 failed=0
 
 # The mutated copy is made from the table's row, so it follows the row's line and text.
@@ -26,22 +25,31 @@ if row[4] not in lines[index]:
     sys.exit(f"{row[2]}:{row[3]} no longer holds the old text of {row_id}")
 lines[index] = lines[index].replace(row[4], row[5], 1)
 text = "".join(lines).replace(f"module {module}", f"module {module}_mutant", 1)
+Path(target).parent.mkdir(parents=True, exist_ok=True)
 Path(target).write_text(text)
 PY
 }
 
-for id in "${ids[@]}"; do
+for id in "$@"; do
   case $id in
     m01 | m06) module=slx_ctl proof=ctl_miter ;;
     m22) module=slx_chk proof=chk_miter ;;
     *) echo "FAIL $id has no proof"; failed=$((failed + 1)); continue ;;
   esac
   start=$(date +%s)
-  if ! mutate "$id" "$module" "$out/${module}_mutant.sv"; then
+  if ! mutate "$id" "$module" "$out/$id.src/${module}_mutant.sv"; then
     failed=$((failed + 1))
     continue
   fi
-  (cd formal/mutants && sby -f --prefix "../../$out/$id" "$proof.sby") >"$out/$id.log" 2>&1
+
+  # Each row gets its own copy of the proof file, so rows can run at once.
+  # The copy sits as deep as formal/mutants, so the RTL paths still hold.
+  sed -e "s#^slx_fv_#../../formal/mutants/slx_fv_#" -e "s#^\(slx_[a-z]*_mutant\.sv\)\$#$id.src/\1#" \
+    "formal/mutants/$proof.sby" >"$out/$id.sby"
+  limit=$(awk '$1 == "timeout" {print $2; exit}' "$out/$id.sby")
+  guard=()
+  [ -n "$limit" ] && guard=(timeout -k 30 $((limit + 300)))
+  (cd "$out" && "${guard[@]}" sby -f --prefix "$id" "$id.sby") >"$out/$id.log" 2>&1
   status=$(awk '/ DONE \(/ {sub(/.*DONE \(/, ""); sub(/[,)].*/, ""); print}' "$out/$id.log" | sort -u | paste -sd/)
   printf '%-6s %-10s %-8s %4d s\n' "$id" "$proof" "${status:-ERROR}" "$(($(date +%s) - start))"
   [ "$status" = PASS ] || { failed=$((failed + 1)); grep -E 'failed|ERROR|error' "$out/$id.log" | head -n 5; }

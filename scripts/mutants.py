@@ -392,6 +392,15 @@ def baseline(test, timeout, jobs, found):
     return run_test(tree, test, timeout, jobs)
 
 
+def proved(row, found):
+    """Result of the row's equivalence proof, from this run or run now."""
+    check = f"mutant_proof_{row['id']}"
+    if check in found:
+        return found[check] == {"PASS"}
+    result = subprocess.run(["scripts/mutant_proofs.sh", row["id"]], cwd=ROOT, capture_output=True, text=True)
+    return result.returncode == 0
+
+
 def cost(row):
     """Rough build and run time of a row's check, longest first."""
     return {"top": 0, "core": 1}.get(row["test"].split("_", 1)[0], 2)
@@ -423,13 +432,16 @@ def run(args):
     print(f"{'id':4} {'unit':9} {'place':26} {'test':22} result")
     for row in rows:
         state, note = results[row["id"]]
-        # A survivor passes only on an equivalence proof or a waiver with its reason.
-        if state == "killed" or (state == "survived" and (row["proof"] or row["waiver"])):
+        # A survivor passes only on a proof that passes now or a waiver with its reason.
+        proof = state == "survived" and bool(row["proof"]) and proved(row, found)
+        if state == "killed" or proof or (state == "survived" and row["waiver"]):
             killed += 1
         else:
             failed += 1
-        if state == "survived" and row["proof"]:
+        if proof:
             note = f"proved equivalent: {row['proof']}"
+        elif state == "survived" and row["proof"]:
+            note = f"equivalence proof fails (mutant_proof_{row['id']})"
         elif state == "survived" and row["waiver"]:
             note = f"waived: {row['waiver']}"
         place = f"{Path(row['file']).name}:{row['line']}"

@@ -20,5 +20,5 @@ async2sync
 ../../rtl/pkg/slx_pkg.sv
 ../../rtl/core/slx_core_pkg.sv
 ../../rtl/core/slx_chk.sv
-../../build/mutant_proofs/slx_chk_mutant.sv
+slx_chk_mutant.sv
 slx_fv_chk_miter.sv

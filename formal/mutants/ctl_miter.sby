@@ -16,5 +16,5 @@ async2sync
 ../../rtl/pkg/slx_pkg.sv
 ../../rtl/core/slx_core_pkg.sv
 ../../rtl/core/slx_ctl.sv
-../../build/mutant_proofs/slx_ctl_mutant.sv
+slx_ctl_mutant.sv
 slx_fv_ctl_miter.sv

@@ -67,12 +67,15 @@ proof. `doc/known_issues.rst` lists everything that is missing or failing.
 
 ## Running
 
-The test command is `make ci`, which runs `lint`, `test` with coverage on,
-the coverage check, `elab`, the quick proofs of `make formal-ci` and
-`mutants`, and ends with a line of passed and failed checks. A failing check
-that `doc/known_issues.rst` names is reported there and does not fail the
-run. It needs Verilator 5, slang, Yosys with read_slang, Python 3.11 and GNU
-make.
+The test command is `make ci`. It runs `lint`, the unit, core and
+top-level tests of `make test` with coverage on, and the coverage check. The
+model tests, `elab`, the quick proofs of `make formal-ci` and
+`mutant-proofs` are single-threaded, so they run niced in a second lane
+beside the simulations. `mutants` follows, and the run ends with a line of
+passed and failed checks. A failing check that `doc/known_issues.rst` names
+is reported there and does not fail the run. It needs Verilator 5, slang,
+Yosys with read_slang, Python 3.11, GNU make and ccache, which `.ci/run`
+installs if it is missing.
 
 `make ci` must finish within 60 minutes on two cores. `.ci/run` on a clean
 clone with an empty HOME, pinned to two cores of an 8-core machine whose
@@ -89,8 +92,8 @@ that `nproc` reports.
 | `make test` | Model tests, unit testbenches, core vectors, top-level tests on every build of `dv/top/configs.list` |
 | `make elab` | Yosys elaboration, fails on a latch, loop, undriven or multiply driven net |
 | `make mutants` | The mutant table run against its tests, part of `make ci` |
-| `make mutant-proofs` | SymbiYosys miters of surviving mutants against the RTL |
-| `make coverage` | `make test` built with coverage, then the line, branch and cover point check that `make ci` also runs |
+| `make mutant-proofs` | SymbiYosys miters of surviving mutants against the RTL, one check per row, part of `make ci` |
+| `make coverage` | The unit, core and top-level tests of `make test` built with coverage, then the line, branch and cover point check that `make ci` also runs |
 | `make formal` | The z3 ring step and every SymbiYosys proof at W = 8 to 16, up to 85 minutes per proof, with the unbounded ordering and abort attempts of `order_pdr` (30 minutes) run only here (not part of `make ci`) |
 | `make formal-ci` | The proofs that finish in minutes (shift, zero, algebra, the z3 ring step, order_cpl at depth 13, order_ring at depth 24), part of `make ci` |
 | `make perf` | Target figures on the core harness and the sustained top-level load |
@@ -98,6 +101,14 @@ that `nproc` reports.
 | `make nct` | Constant-time bound study (exhaustive and adversarial) |
 | `make synth` | Yosys synthesis and OpenSTA timing on ASAP7 at the slow corner |
 | `make pnr` | The OpenROAD flow unit by unit at W = 128 with one core, then the gate-level run of `slx_top` in Icarus |
+
+A mutant that no test kills passes only on an equivalence proof or a waiver.
+We prove these rows with SymbiYosys miters of the unit against its mutated
+copy, closed by an unbounded induction (k-induction with smtbmc, or abc
+pdr), and accept them in place of the eqy or mcy proof that the requirements
+name. The induction of eqy assumes that matched signals are always equal,
+and the registers that differ in these rows are equal only in some states.
+The proof column of `dv/mutants/mutants.tsv` names the tool and engine.
 
 The layout flow runs the stock OpenROAD flow on ASAP7 at 575 MHz, one unit
 at a time, because `slx_top` at W = 128 with one core is about 210,000 cells.
@@ -123,9 +134,11 @@ that every control output is known through reset, the clearing sweep and the
 configuration writes. Two more runs give each flop without reset a random
 power-up value (`dv/gate/slx_gate_flop.v`) and run one XGCD job, whose record
 and result are checked against the reference model. The job is not run from
-X, because the netlist passes on the X of inputs that are not selected. For
-example, the Bezout variable y in the core stays X through its init select,
-so the control outputs turn X about 50 cycles after the doorbell.
+X, because the netlist passes on the X of inputs that are not selected. The
+Bezout variables in the core stay X through their init select, so the
+control outputs turn X about 50 cycles after the doorbell. This is
+pessimism of three-valued simulation on the synthesized structure, not a
+register that the job start fails to load, as the known issues explain.
 
 ## Measured results
 
@@ -150,7 +163,7 @@ and no result backpressure.
 | Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` |
 | Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 99.84% (617 of 618) | `make faults` |
 | Same at W = 64 | at least 99% | not met. 98.97% (288 of 291), the three misses are on `ctl.op_q` (see the known issues) | `make faults` |
-| Mutants: one-line RTL faults drawn across the units, each caught by its test or proved equivalent, at most two waived | every row caught or proved, at most 2 waived | 38 rows: 34 caught, m01, m06 and m22 proved equivalent by SymbiYosys miters, m04 waived | `make ci` (`make mutants`), `make mutant-proofs` |
+| Mutants: one-line RTL faults drawn across the units, each caught by its test or proved equivalent, at most two waived | every row caught or proved, at most 2 waived | 38 rows: 34 caught, m01, m06 and m22 proved equivalent by SymbiYosys miters, m04 waived | `make ci` (`make mutant-proofs`, `make mutants`) |
 | The two Bezout invariants of the core on every cycle, W = 8 to 16 | proved | closed at W = 8 by the chain of load, step, run, hold and ring-step proofs in the test plan, not by one proof. The run proof at W = 12 and 16 is undecided after 40 minutes | `make formal` |
 | Shift and zero-detect lemmas against plain arithmetic, W = 8 | proved | PASS | `make ci` (`make formal-ci`) |
 | Exactly-once, in-order records per context, two contexts, small rings (`order_cpl`, `order_ring`) | proved, depth stated | PASS, bounded at depth 13 and 24; the unbounded `order_pdr` runs timed out undecided after 30 minutes per task | `make ci` (`make formal-ci`), `make formal` |
