@@ -45,11 +45,12 @@ CORE_CONFIGS := core_w8:-GW=8 core_w16:-GW=16 core_w64:-GW=64 core_w1024:-GW=102
 all: ci
 
 # The model tests, elaboration and proofs are single-threaded, so they run
-# niced beside the simulator builds and take the cycles of an idle core.
+# in a lane of their own beside the simulations. The lane is not niced,
+# because the proofs have wall-clock timeouts.
 ci: results-clear
-	@nice -n 10 $(MAKE) --no-print-directory ci-side >$(BUILD)/ci_side.log 2>&1 & side=$$!; \
-	  $(MAKE) --no-print-directory lint test-coverage coverage-check; \
-	  wait $$side; cat $(BUILD)/ci_side.log
+	@$(MAKE) --no-print-directory ci-side >$(BUILD)/ci_side.log 2>&1 & side=$$!; \
+	  $(MAKE) --no-print-directory lint test-coverage coverage-check; status=$$?; \
+	  wait $$side || status=1; cat $(BUILD)/ci_side.log; exit $$status
 	@$(MAKE) --no-print-directory mutants summary
 
 ci-side: test-model elab formal-quick mutant-proofs

@@ -137,14 +137,13 @@ before the ring step, which adds about a minute).
   that run sby did not exit after its timeout until it was stopped by hand.
   ``scripts/formal.sh`` now stops a file with a timeout option 5 minutes past
   it.
-- The constant-time proof had not been run since the debug unit reached the
-  core, and its file list lacked ``slx_dbg``, so it no longer elaborated.
-  With the unit added and the debug request tied idle, the errors task
-  passes at depth 104 (85 minutes on one shared core, 63 minutes of CPU).
-  Its assumptions allow ST_DONE in both copies, so it covers every trace of
-  the valid task too. The valid task was stopped after clearing 89 of its
-  104 steps with no counterexample, because it ran at low priority and
-  could not finish in the time we had.
+- The constant-time proof passes both tasks at depth 104 on the RTL with
+  the debug unit and the debug request tied idle. The errors task took 85
+  minutes on one shared core (63 minutes of CPU). The valid task ran alone
+  on a core of its own on the RTL of commit 5907d07 and passed in 60 minutes
+  (56 minutes of CPU). The ``slx_ctl`` and ``slx_seq`` changes for the upset
+  checks of the op register, delta and the result token came later, and
+  neither task has been run on them. ``make ci`` does not run this proof.
 - On the RTL with the debug unit, shift, zero, algebra, the Bezout step, run
   and hold tasks and all eight termination cases pass. The step tasks took
   10 minutes in all.

@@ -485,10 +485,10 @@ bezout_w16                  run8 at W = 16                                smtbmc
                                                                           1-induction
 termination case0 to case7  a or b is zero within N_ct(8) = 14 updates,   abc bmc3        20           2 to 5 min    PASS
                             with no hold before it (W = 8)                                             per case
-ct valid, errors            Two cores in constant-time mode on different  abc bmc3        104          85 min        PASS
-                            operands take, finish and release in the                                   (errors)      (errors)
-                            same cycles, and the first result comes by
-                            step 102 (W = 8)
+ct valid, errors            Two cores in constant-time mode on different  abc bmc3        104          60 min        PASS
+                            operands take, finish and release in the                                   (valid),
+                            same cycles, and the first result comes by                                 85 min
+                            step 102 (W = 8)                                                           (errors)
 ==========================  ============================================  ==============  ===========  ============  =========
 
 The run proof is made inductive by run invariants in ``slx_fv_loop``. The
@@ -554,8 +554,10 @@ The constant-time proof leaves the arithmetic to the proofs above:
   then and clears a halt or step one cycle after the permission drops.
 
 The errors task allows ST_DONE in both copies, so its pass covers every
-trace of the valid task as well. On the RTL with the debug unit only the
-errors task was run to its depth.
+trace of the valid task as well. On the RTL with the debug unit both tasks
+were run to depth 104 and passed. The valid task ran alone on a core of its
+own, on the RTL of commit 5907d07, in 3,586 s (3,389 s of CPU), with
+``sby -f ct.sby valid`` and the hard timeout of ``scripts/formal.sh``.
 
 Ordering proofs
 ---------------

@@ -70,8 +70,8 @@ proof. `doc/known_issues.rst` lists everything that is missing or failing.
 The test command is `make ci`. It runs `lint`, the unit, core and
 top-level tests of `make test` with coverage on, and the coverage check. The
 model tests, `elab`, the quick proofs of `make formal-ci` and
-`mutant-proofs` are single-threaded, so they run niced in a second lane
-beside the simulations. `mutants` follows, and the run ends with a line of
+`mutant-proofs` are single-threaded, so they run in a second lane beside
+the simulations. `mutants` follows, and the run ends with a line of
 passed and failed checks. A failing check that `doc/known_issues.rst` names
 is reported there and does not fail the run. It needs Verilator 5, slang,
 Yosys with read_slang, Python 3.11, GNU make and ccache, which `.ci/run`
@@ -169,7 +169,7 @@ and no result backpressure.
 | Exactly-once, in-order records per context, two contexts, small rings (`order_cpl`, `order_ring`) | proved, depth stated | PASS, bounded at depth 13 and 24; the unbounded `order_pdr` runs timed out undecided after 30 minutes per task | `make ci` (`make formal-ci`), `make formal` |
 | Abort ends within a bound, same harness | proved, depth stated | not met. The 36-cycle bound is not reached at depth 24, and no deeper or unbounded run finished | `make formal` |
 | Termination within the constant-time bound, W = 8 | proved, depth stated | PASS, bounded at depth 20 | `make formal` |
-| Constant-time cycle count independent of the data, W = 8 | proved | errors task PASS at depth 104; valid task stopped at step 89 of 104 | `make formal` |
+| Constant-time cycle count independent of the data, W = 8 | proved | PASS at depth 104, both tasks (valid 60 minutes, errors 85 minutes, one core each) | `make formal` |
 | Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.3% of lines (1,352 of 1,375), 97.0% of branches (968 of 998) | `make ci` (`make coverage`) |
 | Covergroup bins of the unit, core and top-level testbenches and RTL cover properties | every bin hit or excluded | 479 of 479, 2 excluded with their reasons | `make ci` (`make coverage`) |
 
