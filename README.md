@@ -82,9 +82,23 @@ clone with an empty HOME, pinned to two cores of an 8-core machine whose
 other cores ran layout jobs (`taskset -c 0,1`, so `JOBS` is 2), took 58
 minutes (3,494 s) and passed 307 checks, with little margin left. The
 top-level tests, most of it the nine testbench builds, take the largest
-share, followed by the core vector runs and the 38 mutant rows. `JOBS`
-defaults to the number of cores
+share, followed by the core vector runs and the 38 mutant rows. That run
+came before the second lane, the parallel unit tests and ccache, and `make
+ci` has not been run in full since. `JOBS` defaults to the number of cores
 that `nproc` reports.
+
+Every check writes its elapsed seconds to `build/times.txt`. The Verilator
+C++ builds go through ccache with the cache in `build/ccache`, so the
+runtime library and the standard classes, which are the same in every build
+with the same compiler options, are compiled once per run. We measured the
+parts that changed on a loaded machine, so the CPU times below are the
+figures to compare:
+
+| Part | Before | After |
+|---|---|---|
+| `make test-unit JOBS=2` (`taskset -c 0,1`), CPU | 393 s | 312 s |
+| Check `build_top_c2_w64` with coverage (`make test-top`), CPU, after `build_top_c1_w64` | 137 s | 112 s |
+| Second lane, single-core work that ran alone before | 444 s of CPU (`make test-model` 70 s, `make elab` 45 s, `make formal-quick` 150 s, `make mutant-proofs` 179 s) | shared with the simulations |
 
 | Target | What it runs |
 |---|---|
