@@ -396,14 +396,16 @@ or the DMA.
 We traced the X into the core on small netlists from the same synthesis
 script: ``slx_red_bezout`` at W = 8 with the parameters of y (``syn/synth.sh
 slx_red_bezout rtl/common.f rtl/core.f W=8 Minus=0 Primary=0 InitOne=0``,
-787 cells) and ``slx_red`` at W = 8 flattened (5,440 cells). With every flop,
-constant and partner input at X and only the init line selected, the sum
-vector of y is still all X after the clock, while its carry vector becomes
-zero. In the flattened ``slx_red``, a clear, a constant load and the init
-leave the sum vectors of all four Bezout variables X. An evaluation of the
-netlist that is exact for each cell (every X input tried at 0 and 1 against
-the Liberty function) gives the same X as the Icarus models, so no cell
-model is pessimistic. The X comes from the structure that synthesis builds:
+787 cells) and ``slx_red`` at W = 8 flattened (``SYNTH_UNITS=""``, 5,440
+cells). With every flop, constant and partner input at X and only the init
+line selected, the sum vector of y is still all X after the clock, while its
+carry vector becomes zero. In the flattened ``slx_red``, a clear, a constant
+load and the init leave the sum vectors of all four Bezout variables X, and
+with them the top two bits of a and b and both zero flags, which is how the
+X reaches the control. An evaluation of the netlist that is exact for each
+cell (every X input tried at 0 and 1 against the Liberty function) gives the
+same X as the Icarus models, so no cell model is pessimistic. The X comes
+from the structure that synthesis builds:
 
 - The shift-by-3 lines for k = -2 and k = +2 (select lines 8 and 12) read the
   same tree bit in opposite polarity, because a negative multiple enters its
