@@ -40,7 +40,7 @@ CORE_CONFIGS := core_w8:-GW=8 core_w16:-GW=16 core_w64:-GW=64 core_w1024:-GW=102
 
 .PHONY: all ci lint test elab formal formal-ci formal-quick mutants nct perf faults synth pnr clean summary \
 	test-model test-unit test-core test-top results-clear coverage mutant-proofs \
-	test-coverage coverage-check ci-side $(UNIT_TESTS)
+	test-coverage coverage-check ci-side
 
 all: ci
 
@@ -98,6 +98,7 @@ CPL_UNIT_FILES := dv/unit/common/tb_util_pkg.sv dv/unit/common/tb_axi_mem.sv \
 	formal/slx_fv_order_cpl_props.sv formal/slx_fv_order_cpl_bind.sv
 
 UNIT_TESTS := unit-ring unit-cpl unit-stage unit-red-loop unit-dma unit-key unit-fifo
+.PHONY: $(UNIT_TESTS)
 
 test-unit:
 	@$(MAKE) --no-print-directory -j $(JOBS) $(UNIT_TESTS)
