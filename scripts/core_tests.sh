@@ -35,6 +35,8 @@ build() {
     --top-module tb_slx_core -GW="$1" -GNUM_CTX=8 -Mdir "build/coretb/w$1" -o tb -j 2
 }
 export -f build
+# Widest first, so the longest builds and runs do not trail at the end.
+widths=$(printf '%s\n' $widths | sort -rn | tr '\n' ' ')
 printf '%s\n' $widths | xargs -P "$jobs" -I{} scripts/run_check.sh core_build_w{} bash -c 'build {}'
 
 # one run: width, set, label, plusargs

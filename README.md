@@ -83,8 +83,9 @@ other cores ran layout jobs (`taskset -c 0,1`, so `JOBS` is 2), took 58
 minutes (3,494 s) and passed 307 checks, with little margin left. The
 top-level tests, most of it the nine testbench builds, take the largest
 share, followed by the core vector runs and the 38 mutant rows. That run
-came before the second lane, the parallel unit tests and ccache, and `make
-ci` has not been run in full since. `JOBS` defaults to the number of cores
+came before the second lane, the parallel unit tests, the widest-first order
+of the core builds and runs, and ccache, and `make ci` has not been run in
+full since. `JOBS` defaults to the number of cores
 that `nproc` reports.
 
 Every check writes its elapsed seconds to `build/times.txt`. The Verilator
