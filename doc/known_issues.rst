@@ -431,6 +431,11 @@ datapath avoids, or a netlist that keeps the select gates apart.
 Weaknesses and open points
 --------------------------
 
+- The mutant proofs stop at a wall-clock timeout of 900 s. On a machine
+  loaded far past its cores, the m22 miter once reached it after 31 s of
+  CPU, and ``mutant_proof_m22`` then fails. Run alone on one core it passes
+  in 158 to 184 s.
+
 - The job parity turns every upset of the held job token into FAULT, also in
   fields that are no longer read, so some jobs that would have completed
   correctly end as FAULT.
