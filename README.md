@@ -99,7 +99,7 @@ figures to compare:
 |---|---|---|
 | `make test-unit JOBS=2` (`taskset -c 0,1`), CPU | 393 s | 312 s |
 | Check `build_top_c2_w64` with coverage (`make test-top`), CPU, after `build_top_c1_w64` | 137 s | 112 s |
-| Second lane, single-core work that ran alone before | 444 s of CPU (`make test-model` 70 s, `make elab` 45 s, `make formal-quick` 150 s, `make mutant-proofs` 179 s) | shared with the simulations |
+| `make ci-side JOBS=2` (model tests, `elab`, `formal-quick`, `mutant-proofs`) on one core of its own | ran after the tests, with `mutant-proofs` not in `make ci` | 395 s wall, 393 s of CPU, beside the simulations |
 
 | Target | What it runs |
 |---|---|
