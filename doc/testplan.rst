@@ -348,9 +348,10 @@ counting off for ``dv/`` and ``formal/``, because the testbench counters only
 slow the runs. Covergroups are not affected by it.
 
 ``make ci`` runs the unit, core and top-level tests once in this way and
-then the recorded check ``coverage`` (``scripts/coverage.sh``). ``make coverage`` runs the same two
-steps on its own and prints the figures. ``make test`` builds without
-coverage, and the mutant runner still takes its commands from its dry run.
+then the recorded check ``coverage`` (``scripts/coverage.sh``). ``make
+coverage`` runs the same two steps on its own and prints the figures.
+``make test`` builds without coverage, and the mutant runner still takes its
+commands from its dry run.
 
 The check merges the data files with ``verilator_coverage`` and counts:
 
@@ -557,7 +558,7 @@ The errors task allows ST_DONE in both copies, so its pass covers every
 trace of the valid task as well. On the RTL with the debug unit both tasks
 were run to depth 104 and passed. The valid task ran alone on a core of its
 own, on the RTL of commit 5907d07, in 3,586 s (3,389 s of CPU), with
-``sby -f ct.sby valid`` and the hard timeout of ``scripts/formal.sh``.
+``sby -f ct.sby valid`` under a hard limit of 150 minutes.
 
 Ordering proofs
 ---------------
