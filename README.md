@@ -74,8 +74,8 @@ model tests, `elab`, the quick proofs of `make formal-ci` and
 the simulations. `mutants` follows, and the run ends with a line of
 passed and failed checks. A failing check that `doc/known_issues.rst` names
 is reported there and does not fail the run. It needs Verilator 5, slang,
-Yosys with read_slang, Python 3.11, GNU make and ccache, which `.ci/run`
-installs if it is missing.
+Yosys with read_slang, Python 3.11 and GNU make, and it uses ccache where it
+is installed. `.ci/run` installs ccache if it is missing.
 
 `make ci` must finish within 60 minutes on two cores. `.ci/run` on a clean
 clone with an empty HOME, pinned to two cores of an 8-core machine whose
