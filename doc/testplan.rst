@@ -347,10 +347,11 @@ anything, each script adds the runs it will start to
 counting off for ``dv/`` and ``formal/``, because the testbench counters only
 slow the runs. Covergroups are not affected by it.
 
-``make ci`` runs the tests once in this way and then the recorded check
-``coverage`` (``scripts/coverage.sh``). ``make coverage`` runs the same two
-steps on its own and prints the figures. ``make test`` builds without
-coverage, and the mutant runner still takes its commands from its dry run.
+``make ci`` runs the unit, core and top-level tests once in this way and
+then the recorded check ``coverage`` (``scripts/coverage.sh``). ``make
+coverage`` runs the same two steps on its own and prints the figures.
+``make test`` builds without coverage, and the mutant runner still takes its
+commands from its dry run.
 
 The check merges the data files with ``verilator_coverage`` and counts:
 
@@ -485,10 +486,10 @@ bezout_w16                  run8 at W = 16                                smtbmc
                                                                           1-induction
 termination case0 to case7  a or b is zero within N_ct(8) = 14 updates,   abc bmc3        20           2 to 5 min    PASS
                             with no hold before it (W = 8)                                             per case
-ct valid, errors            Two cores in constant-time mode on different  abc bmc3        104          85 min        PASS
-                            operands take, finish and release in the                                   (errors)      (errors)
-                            same cycles, and the first result comes by
-                            step 102 (W = 8)
+ct valid, errors            Two cores in constant-time mode on different  abc bmc3        104          60 min        PASS
+                            operands take, finish and release in the                                   (valid),
+                            same cycles, and the first result comes by                                 85 min
+                            step 102 (W = 8)                                                           (errors)
 ==========================  ============================================  ==============  ===========  ============  =========
 
 The run proof is made inductive by run invariants in ``slx_fv_loop``. The
@@ -554,8 +555,10 @@ The constant-time proof leaves the arithmetic to the proofs above:
   then and clears a halt or step one cycle after the permission drops.
 
 The errors task allows ST_DONE in both copies, so its pass covers every
-trace of the valid task as well. On the RTL with the debug unit only the
-errors task was run to its depth.
+trace of the valid task as well. On the RTL with the debug unit both tasks
+were run to depth 104 and passed. The valid task ran alone on a core of its
+own, on the RTL of commit 5907d07, in 3,586 s (3,389 s of CPU), with
+``sby -f ct.sby valid`` under a hard limit of 150 minutes.
 
 Ordering proofs
 ---------------
@@ -631,8 +634,13 @@ A row that no check kills passes only with an equivalence proof in the
 proof column or a reason in the waiver column:
 
 - m04 (``slx_cpl``) is the one waiver, on reasoning that the table gives.
-- m01, m06 and m22 are proved equivalent to the RTL. ``make mutants`` takes
-  the proof column as given, and ``make mutant-proofs`` reruns the proofs.
+- m01, m06 and m22 are proved equivalent to the RTL. ``make ci`` runs each
+  proof as a check of its own (``mutant_proof_m01`` and so on, from
+  ``make mutant-proofs``) before ``make mutants``, and a survivor with a
+  proof passes only when its proof passed in the same run. ``make mutants``
+  alone runs the proof of such a row itself. A change to ``slx_ctl`` or
+  ``slx_chk`` that breaks an equivalence therefore fails both the proof
+  check and the row.
 
 Each proof is a miter of the unit against its mutated copy, with the two
 driven by the same free inputs and every output compared in every cycle.
