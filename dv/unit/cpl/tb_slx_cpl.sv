@@ -63,6 +63,7 @@ module tb_slx_cpl;
   logic [15:0] coal_timeout;
   axi_req_t axi_req;
   axi_rsp_t axi_rsp;
+  logic [NUM_CTX-1:0] abort;
 
   slx_cpl #(
       .W        (W),
@@ -73,6 +74,7 @@ module tb_slx_cpl;
       .rst_ni              (rst_n),
       .clear_done_o        (clear_done),
       .cfg_i               (cfg),
+      .abort_i             (abort),
       .res_slot_ready_o    (res_slot_ready),
       .res_wr_valid_i      (res_wr_valid),
       .res_wr_addr_i       (res_wr_addr),
@@ -166,6 +168,7 @@ module tb_slx_cpl;
   int unsigned jobs_left = 0;
   int unsigned jobs_done = 0;
   bit gen_on = 0;
+  bit stall_phase = 0;  // key port stalled, every context aborting
 
   function automatic int unsigned ring_size(input int unsigned c);
     return 1 << cfg[c].cq_log2;
@@ -262,6 +265,10 @@ module tb_slx_cpl;
         key_count[free_id] = 0;
         j.job.key_valid = 1'b1;
         j.job.key_id = KeyIdBits'(free_id);
+        if (stall_phase) begin
+          j.status = ST_ABORTED;
+          j.write_data = 0;
+        end
       end
     end
 
@@ -333,9 +340,10 @@ module tb_slx_cpl;
               core_state[k] = CORE_RUN;
             end
           end
+          // An aborted job hands over its status without waiting for a slot.
           CORE_RUN: begin
             if (core_wait[k] > 0) core_wait[k]--;
-            else core_state[k] = CORE_SLOT;
+            else core_state[k] = (jobs[core_job[k]].status == ST_ABORTED) ? CORE_DONE : CORE_SLOT;
           end
           CORE_SLOT: begin
             if (res_slot_ready[k]) begin
@@ -381,6 +389,23 @@ module tb_slx_cpl;
     end
   end
 
+  // ABORTING CONTEXTS
+  // Only the timing of records changes while a context aborts, so contexts
+  // enter and leave it at random.
+  int unsigned early_posts = 0;
+  int unsigned bypassed = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      abort <= '0;
+    end else begin
+      if (stall_phase) abort <= '1;
+      else for (int unsigned c = 0; c < NUM_CTX; c++) if (chance(1)) abort[c] <= !abort[c];
+      if (u_dut.nowrite_take && u_dut.u_slots.post_early[u_dut.nowrite_core]) early_posts++;
+      bypassed += $countones(u_dut.u_slots.bypass_take);
+    end
+  end
+
   // KEY PACKETS
   // One packet per secret job: its fields when it has data, else one zero word
   // (fast) or the full length of zeros (constant-time).
@@ -388,7 +413,7 @@ module tb_slx_cpl;
     if (!rst_n) begin
       key_ready <= 1'b0;
     end else begin
-      key_ready <= chance(70);
+      key_ready <= !stall_phase && chance(70);
       if (key_valid && key_ready) begin
         int unsigned words_per_field;
         int unsigned fields;
@@ -628,8 +653,8 @@ module tb_slx_cpl;
           bit clean;
           clean = 1;
           for (int unsigned a = 0; a < (1 << (RA - 1)); a++) begin
-            if (u_dut.gen_ram[k].gen_slot[0].gen_bank[b].u_bank.storage_q[a] != '0) clean = 0;
-            if (u_dut.gen_ram[k].gen_slot[1].gen_bank[b].u_bank.storage_q[a] != '0) clean = 0;
+            if (u_dut.u_slots.gen_ram[k].gen_slot[0].gen_bank[b].u_bank.storage_q[a] != '0) clean = 0;
+            if (u_dut.u_slots.gen_ram[k].gen_slot[1].gen_bank[b].u_bank.storage_q[a] != '0) clean = 0;
           end
           check(clean, $sformatf("result RAM of core %0d bank %0d not cleared", k, b));
           sweeps_checked++;
@@ -663,13 +688,23 @@ module tb_slx_cpl;
     return jobs_left == 0;
   endfunction
 
-  task automatic run_jobs(input int unsigned count, input int unsigned limit);
+  task automatic run_jobs(input int unsigned count, input int unsigned limit,
+                         input bit wait_keys = 1);
     jobs_left = count;
     gen_on = 1;
     for (int unsigned t = 0; t < limit && !all_done(); t++) @(posedge clk);
     gen_on = 0;
     check(all_done(), $sformatf("jobs still open after %0d cycles", limit));
+    if (wait_keys) begin
+      for (int unsigned t = 0; t < 5000 && keys_busy(); t++) @(posedge clk);
+      check(!keys_busy(), "a key packet is missing after the last record");
+    end
   endtask
+
+  function automatic bit keys_busy();
+    foreach (key_busy[i]) if (key_busy[i]) return 1;
+    return 0;
+  endfunction
 
   initial begin
     seed(64'd7_1305);
@@ -732,6 +767,16 @@ module tb_slx_cpl;
     configure(1);
     run_jobs(600, 400_000);
 
+    // Every record must still be posted while the key manager takes no
+    // result word, because every context is aborting.
+    stall_phase = 1;
+    repeat (2) @(posedge clk);
+    run_jobs(300, 200_000, 0);
+    check(keys_busy(), "the stall phase sent no secret job");
+    stall_phase = 0;
+    for (int unsigned t = 0; t < 20000 && keys_busy(); t++) @(posedge clk);
+    check(!keys_busy(), "a key packet is missing after the stall");
+
     for (int unsigned i = 0; i < 4; i++) begin
       check(counts_seen[i] == counts_expected[i], $sformatf(
             "counter %0d pulses %0d, expected %0d", i, counts_seen[i], counts_expected[i]));
@@ -740,10 +785,13 @@ module tb_slx_cpl;
     check(write_errors > 0 && record_errors > 0, "error responses not exercised");
     check(irq_events > 0, "no interrupt event");
     check(key_packets > 20, $sformatf("only %0d key packets", key_packets));
+    check(early_posts > 0 && bypassed > 0, $sformatf(
+          "%0d early secret records, %0d bypassed ABORTED results", early_posts, bypassed));
     check(sweeps_checked == 4 * NUM_CORES, $sformatf("%0d sweeps checked", sweeps_checked));
     $display(
-        "completions %0d, notices %0d, record errors %0d, results %0d, write errors %0d, irq events %0d, key packets %0d",
-        jobs_done, notices, record_errors, results_checked, write_errors, irq_events, key_packets);
+        "completions %0d, notices %0d, record errors %0d, results %0d, write errors %0d, irq events %0d, key packets %0d, early records %0d, bypassed %0d",
+        jobs_done, notices, record_errors, results_checked, write_errors, irq_events, key_packets,
+        early_posts, bypassed);
     finish();
   end
 
