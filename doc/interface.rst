@@ -418,18 +418,20 @@ Halt and secret jobs
 ^^^^^^^^^^^^^^^^^^^^
 
 A secret job is never staged on a core whose halt bit is set in the cycle of
-staging. Such a job goes to another core or waits until the bit is cleared,
-while jobs that are not secret may still be staged on the halted core. A
-halt bit set by a DBG_CTRL write that was answered OKAY stays set until a
-later DBG_CTRL write clears it or debug stops being permitted through the
-strap, the lock or reset. A secret job never clears it.
+staging. No job of any kind is assigned to a core whose halt bit is set, so
+jobs go to the other cores or wait until the bit is cleared. A halt bit set
+by a DBG_CTRL write that was answered OKAY stays set until a later DBG_CTRL
+write clears it or debug stops being permitted through the strap, the lock
+or reset. A secret job never clears it.
 
 We get this from the timing of DBG_CTRL writes. A DBG_CTRL write is
 performed in the second cycle after its AW and W have both been accepted,
 one cycle later than other writes. In that cycle a write that sets a halt
-bit already keeps slx_ring from assigning a secret job to the core it names,
-and the write is refused with SLVERR if that core has a secret job or has
-been assigned one that is not yet staged.
+bit already keeps slx_ring from assigning any job to the core it names, and
+the write is refused with SLVERR if that core has a secret job or has been
+assigned one that is not yet staged. A job that is not secret and was
+assigned in the cycle before is still staged on that core, and it runs when
+the halt is released.
 
 Sequencer state
 ^^^^^^^^^^^^^^^
@@ -646,6 +648,45 @@ NOT_INVERTIBLE of a secret job appear only on ``key_out_status_o``, and its
 record then reads DONE. Descriptor-level statuses, KEY_ERROR, ABORTED and
 FAULT appear in the record as for any job.
 
+Fetch and dispatch
+------------------
+
+A context is eligible for a fetch when it is ACTIVE, enabled and not
+draining, has a posted descriptor that has not been fetched, has a free
+completion slot (fewer reserved slots not yet released through CQ_HEAD than
+the completion ring holds) and has fewer than CreditJobs jobs accepted
+without a record. A fetch reserves the completion slot of its descriptor. At
+most four descriptors are fetched and not yet dispatched or sent to the
+record path.
+
+Fetches are shared by weighted round-robin. The context of the last fetch
+keeps the turn for up to ``w_c`` fetches in a row while it stays eligible,
+where ``w_c`` is CTX_CTRL.weight and 0 counts as 1. The turn then passes to
+the next eligible context in increasing number, wrapping at NUM_CTX.
+
+- While every context stays eligible at every fetch, the fetches repeat in
+  rounds of ``sum(w)`` with ``w_c`` fetches of context ``c`` in a row. Over
+  any ``N`` consecutive descriptor fetches, context ``c`` then has ``n_c`` of
+  them with ``|n_c - N*w_c/sum(w)| < w_c``.
+- A context that is not eligible when its turn comes loses the rest of its
+  run. The rule above therefore holds only over stretches in which no
+  context runs out of posted descriptors, completion slots or credits.
+- A descriptor fetch is one 64-byte read inside a context's submission ring,
+  so a test counts fetches per context on AR.
+
+A fetched descriptor that fails a check, or whose context is aborting, goes
+to the record path at once, without waiting for a core or for descriptors
+fetched before it. Every other descriptor is dispatched to the staging slot
+of a core. In each cycle the oldest such descriptor whose context has no
+older descriptor waiting is dispatched, to any core that has a free staging
+slot and whose halt bit is clear. A core with its halt bit set takes no new
+job, open or secret. Descriptors of one context leave in fetch order, and
+the records follow submission order as stated under Completion record.
+
+When no descriptor fails a check, no context aborts and no halt bit is set,
+jobs are dispatched in fetch order, so the share rule holds for dispatches as
+well.
+
 Abort and drain
 ---------------
 
@@ -655,19 +696,89 @@ Writing CTX_CTRL.abort moves an ACTIVE or ERROR context to ABORTING.
   gets exactly one record, in order. A job that has not finished its
   reduction ends as ABORTED, and one whose result is being written completes
   with its real status.
+- A fetched descriptor of the context goes to the record path at once as
+  ABORTED. A job that is staged and not yet taken by its core ends as
+  ABORTED at once, whatever the core is running, and its slot is cleared if
+  the job is secret and is then freed. A job in a core is stopped within 8
+  cycles, and a secret one then spends ``Z_core`` cycles on zeroization
+  before its result is handed over. A core halted by debug stops a job of
+  the context in the same way.
 - When the context is idle again, SQ_HEAD is set to SQ_TAIL and the context
   returns to ACTIVE. The descriptors skipped this way get no record and
   are never read again. CTX_CTRL.abort reads 1 until then, and doorbells
   written meanwhile are refused without a state change.
-- A core stops a running job within 8 cycles of the abort reaching it. A
-  secret job then spends ``Z_core`` cycles on zeroization before its
-  result is handed over. An abort finishes within the time to drain the context's outstanding
-  reads and writes plus 2,000 cycles, counted from the cycle in which every
-  descriptor fetched ahead of the context's own has been taken by a core.
-- Fetched descriptors are dispatched in fetch order across contexts, so an
-  abort can first wait for a core to end the job it is running. A secret job
-  at the head of the fetch order waits while every core is halted by debug,
-  and an abort behind it waits until a halt is released.
+- An abort never cuts a result packet of the context that has started on
+  the key result stream.
+
+Abort bound
+~~~~~~~~~~~
+
+The bound assumes a memory that answers every burst within ``L`` cycles.
+The last R beat of a read burst arrives at most ``L`` cycles after the cycle
+in which its ARVALID rose. The B response of a write burst arrives at most
+``L`` cycles after the later of the cycle in which its AWVALID rose and the
+cycle in which its first W beat was presented. Cycles with AR, AW or W ready
+low count inside ``L``. A test takes ``L`` as the largest such latency seen
+in the run.
+
+The context leaves ABORTING at most ``C + k*L + S`` cycles after the cycle in
+which the abort write is accepted (the later of its AW and W handshakes).
+A register read accepted after that returns state ACTIVE and abort 0.
+
+=====  ===================================================  ==================================
+Term   Value                                                Meaning
+=====  ===================================================  ==================================
+Bf     ``ceil((W + 2)/128)``                                Beats of a result field at width W
+BR     ``ceil(3*Bf/16) + 1``                                Bursts of the largest result
+                                                            write, one more for a 4 KiB
+                                                            crossing
+k      ``16 + 8*NC + 16*BR + (2*NC + 4 + J*NX)*(BR + 1)``   Bursts that can be answered before
+                                                            the last record of the context
+C      ``200 + Z_core + 3*NC*(NC + 1)*(9*Bf + 2) + 16*k``   Cycles inside the engine
+S      Measured                                             Cycles with ``key_out_ready_i`` low
+                                                            while a result packet of the
+                                                            context is open
+=====  ===================================================  ==================================
+
+``NC`` is NUM_CORES, ``NX`` is NUM_CTX and ``J`` is CreditJobs. A packet is
+open from the cycle its first word is presented until its last word is
+accepted. The terms are counted as follows.
+
+- Reads. The last descriptor read of the context can wait behind 8 bursts in
+  flight, 4 bursts of queued requests, and for each of the four fetch slots
+  one descriptor burst and one operand request of up to 2 bursts from every
+  stage, which gives ``16 + 8*NC``.
+- Writes. Its records can wait behind 8 write requests in flight, once
+  while one of its jobs waits for a result slot and once after, each of up
+  to ``BR`` bursts. They can also wait behind the results in the result
+  slots of its cores (``2*NC``), 4 queued records and, for each of its ``J``
+  records, one record of every other context. Each of these records can
+  follow one result write, hence the factor ``BR + 1``.
+- Inside the engine. ``Z_core`` of a secret job, a result packet of at most
+  ``3*FW`` words and the clearing of its result slot for each of up to
+  ``3*NC`` secret jobs of the context, each behind up to ``NC`` packets of
+  other contexts that are not stalled, 16 cycles per burst for the engine's
+  own steps between bursts, and 200 cycles for the register write, the core
+  stop and the pipelines of the ring, the stages and the completion unit.
+
+Nothing else of another context enters the bound. A job of another context
+that waits for a core, a core halted by debug and a result packet of another
+context stalled on the key result stream do not delay the abort. The bound
+at the builds of the top-level test list, with ``Z_core`` included, is:
+
+====  ==  ==  ==  ===  =====
+W     NC  NX  J   k    C
+====  ==  ==  ==  ===  =====
+64    1   1   4   86   1652
+64    1   8   4   170  2996
+64    2   8   8   280  4888
+64    4   1   16  164  3494
+256   1   8   4   170  3112
+256   2   8   8   280  5220
+512   3   16  12  678  12758
+1024  2   8   8   368  7616
+2048  1   16  4   524  9580
+====  ==  ==  ==  ===  =====
 
 Drain stops fetching while it is set. The context completes what it has
 accepted and then reads idle.
