@@ -2,11 +2,14 @@
 bind slx_ring slx_fv_order_ring_props #(
     .NUM_CTX(NUM_CTX)
 ) u_fv_order (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .cfg_i    (cfg_i),
-    .status_i (status_o),
-    .pop_i    (pop),
-    .pop_ctx_i(head.meta.ctx),
-    .pop_seq_i(head.meta.seq)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .cfg_i     (cfg_i),
+    .status_i  (status_o),
+    .disp_pop_i(pop_to_disp),
+    .disp_ctx_i(fetched_disp_job.ctx),
+    .disp_seq_i(fetched_disp_job.seq),
+    .err_pop_i (pop_to_err),
+    .err_ctx_i (fetched_err_job.ctx),
+    .err_seq_i (fetched_err_job.seq)
 );

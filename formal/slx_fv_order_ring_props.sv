@@ -16,9 +16,12 @@ module slx_fv_order_ring_props #(
 
     input slx_pkg::slx_ctx_cfg_t [NUM_CTX-1:0] cfg_i,
     input slx_pkg::slx_ctx_status_t [NUM_CTX-1:0] status_i,
-    input logic pop_i,  // descriptor leaves the buffer
-    input logic [slx_pkg::CtxBits-1:0] pop_ctx_i,
-    input logic [slx_pkg::IndexBits-1:0] pop_seq_i
+    input logic disp_pop_i,  // descriptor leaves the buffer for a core
+    input logic [slx_pkg::CtxBits-1:0] disp_ctx_i,
+    input logic [slx_pkg::IndexBits-1:0] disp_seq_i,
+    input logic err_pop_i,  // descriptor leaves the buffer for the error path
+    input logic [slx_pkg::CtxBits-1:0] err_ctx_i,
+    input logic [slx_pkg::IndexBits-1:0] err_seq_i
 );
 
   import slx_pkg::*;
@@ -31,15 +34,17 @@ module slx_fv_order_ring_props #(
     logic [IndexBits-1:0] pop_offset;
     logic enable_rise;
     logic pop_here;
+    logic [IndexBits-1:0] pop_seq;
     logic aborting;
     logic [IndexBits-1:0] next_seq_q;
     logic [AbortBits-1:0] abort_cycles_q;
 
     assign cq_mask = IndexBits'((32'd2 << cfg_i[c].cq_log2) - 1);
     assign outstanding = (status_i[c].cq_reserved - status_i[c].cq_tail) & cq_mask;
-    assign pop_offset = (pop_seq_i - status_i[c].cq_tail) & cq_mask;
+    assign pop_offset = (pop_seq - status_i[c].cq_tail) & cq_mask;
     assign enable_rise = status_i[c].state == CTX_DISABLED && cfg_i[c].enable;
-    assign pop_here = pop_i && 32'(pop_ctx_i) == c;
+    assign pop_here = (disp_pop_i && 32'(disp_ctx_i) == c) || (err_pop_i && 32'(err_ctx_i) == c);
+    assign pop_seq = (err_pop_i && 32'(err_ctx_i) == c) ? err_seq_i : disp_seq_i;
     assign aborting = status_i[c].state == CTX_ABORTING;
 
     // SHADOW SEQUENCE
@@ -59,13 +64,13 @@ module slx_fv_order_ring_props #(
 `ifdef FORMAL
     always @(posedge clk_i) begin
       if (rst_ni) begin
-        if (pop_here) assert (pop_seq_i == next_seq_q);
+        if (pop_here) assert (pop_seq == next_seq_q);
         if (pop_here) assert (pop_offset < outstanding);
         assert (32'(abort_cycles_q) < AbortCycles);
       end
     end
 `else
-    `SLX_ASSERT(PopInOrder, pop_here |-> pop_seq_i == next_seq_q, clk_i, rst_ni)
+    `SLX_ASSERT(PopInOrder, pop_here |-> pop_seq == next_seq_q, clk_i, rst_ni)
     `SLX_ASSERT(PopReserved, pop_here |-> pop_offset < outstanding, clk_i, rst_ni)
     `SLX_ASSERT(AbortEnds, 32'(abort_cycles_q) < AbortCycles, clk_i, rst_ni)
 `endif

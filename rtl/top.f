@@ -3,6 +3,7 @@
 rtl/pkg/slx_cpl_pkg.sv
 rtl/top/slx_regs.sv
 rtl/top/slx_ring_check.sv
+rtl/top/slx_ring_fetched.sv
 rtl/top/slx_ring.sv
 rtl/top/slx_dma_split.sv
 rtl/top/slx_dma_rd.sv

@@ -68,12 +68,6 @@ module slx_ring
     logic [IndexBits-1:0] seq;
   } fetch_meta_t;
 
-  typedef struct packed {
-    fetch_meta_t meta;
-    logic        read_error;
-    slx_desc_t   desc;
-  } fetched_t;
-
   // INDEX HELPERS
   // Indices count modulo twice the ring size.
   function automatic logic [IndexBits-1:0] index_mask(input logic [3:0] log2);
@@ -237,7 +231,7 @@ module slx_ring
   logic                stay;
   logic                pick_valid_q;
   logic [SlotBits-1:0] inflight_q;
-  logic                pop;
+  logic [SlotBits-1:0] pops;
 
   slx_rr_onehot #(
       .N(NUM_CTX)
@@ -268,7 +262,7 @@ module slx_ring
         cur_q <= pick_hot;
         run_q <= stay ? run_q + 1'b1 : RunBits'(1);
       end
-      inflight_q <= inflight_q + SlotBits'(pick_fire) - SlotBits'(pop);
+      inflight_q <= inflight_q + SlotBits'(pick_fire) - pops;
     end
   end
 
@@ -344,19 +338,14 @@ module slx_ring
 
   // DESCRIPTOR ASSEMBLY
   // Beats return in request order, so the oldest pick owns every arriving beat.
-  logic                    beat_take;
-  logic     [BeatBits-1:0] assembly_q           [DescBeats-1];
-  logic                    read_error_q;
-  fetched_t                fetched_push;
-  logic                    meta_valid;
-  logic                    meta_ready;
-  logic                    fetched_ready;
-  logic     [SlotBits-1:0] meta_count;
-  logic     [SlotBits-1:0] fetched_count;
-  logic                    unused_meta_full;
-  logic                    unused_meta_empty;
-  logic                    unused_fetched_full;
-  logic                    unused_fetched_empty;
+  logic                beat_take;
+  logic [BeatBits-1:0] assembly_q        [DescBeats-1];
+  logic                read_error_q;
+  logic                meta_valid;
+  logic                meta_ready;
+  logic [SlotBits-1:0] meta_count;
+  logic                unused_meta_full;
+  logic                unused_meta_empty;
 
   assign beat_take   = rd_beat_valid_i && (rd_beat_i.client == '0);
   assign desc_arrive = beat_take && rd_beat_i.last;
@@ -372,12 +361,6 @@ module slx_ring
     else if (desc_arrive) read_error_q <= 1'b0;
     else if (beat_take) read_error_q <= read_error_q | rd_beat_i.error;
   end
-
-  assign fetched_push.meta = meta_head;
-  assign fetched_push.read_error = read_error_q | rd_beat_i.error;
-  assign fetched_push.desc = slx_desc_t'({
-    rd_beat_i.data, assembly_q[2], assembly_q[1], assembly_q[0]
-  });
 
   slx_fifo #(
       .Depth(FetchSlots),
@@ -397,87 +380,44 @@ module slx_ring
       .empty_o     (unused_meta_empty)
   );
 
-  logic     head_valid;
-  fetched_t head;
+  // FETCHED DESCRIPTORS
+  logic                                fetched_disp_valid;
+  slx_job_t                            fetched_disp_job;
+  logic                                fetched_err_valid;
+  slx_job_t                            fetched_err_job;
+  logic     [$clog2(FetchSlots+2)-1:0] fetched_count;
+  logic                                pop_to_disp;
+  logic                                pop_to_err;
 
-  slx_fifo #(
-      .Depth(FetchSlots),
-      .T    (fetched_t)
-  ) u_fetched_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+  slx_ring_fetched #(
+      .W      (W),
+      .NUM_CTX(NUM_CTX),
+      .Entries(FetchSlots)
+  ) u_fetched (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .push_valid_i(desc_arrive),
-      .push_ready_o(fetched_ready),
-      .push_data_i (fetched_push),
-      .pop_valid_o (head_valid),
-      .pop_ready_i (pop),
-      .pop_data_o  (head),
-      .count_o     (fetched_count),
-      .full_o      (unused_fetched_full),
-      .empty_o     (unused_fetched_empty)
+      .push_ctx_i(meta_head.ctx),
+      .push_sq_index_i(meta_head.sq_index),
+      .push_seq_i(meta_head.seq),
+      .push_read_error_i(read_error_q | rd_beat_i.error),
+      .push_desc_i(slx_desc_t'({rd_beat_i.data, assembly_q[2], assembly_q[1], assembly_q[0]})),
+      .abort_i(abort_o),
+      .disp_valid_o(fetched_disp_valid),
+      .disp_job_o(fetched_disp_job),
+      .disp_pop_i(pop_to_disp),
+      .err_valid_o(fetched_err_valid),
+      .err_job_o(fetched_err_job),
+      .err_pop_i(pop_to_err),
+      .count_o(fetched_count)
   );
 
-  // VALIDATION
-  slx_status_e check_status;
-  slx_status_e head_status;
-  slx_job_t    head_job;
-  logic        head_aborting;
+  assign pops = SlotBits'(pop_to_disp) + SlotBits'(pop_to_err);
 
-  slx_ring_check #(
-      .W(W)
-  ) u_check (
-      .desc_i  (head.desc),
-      .status_o(check_status)
-  );
-
-  assign head_aborting = |(abort_o & ctx_onehot(head.meta.ctx));
-
-  always_comb begin
-    head_status = check_status;
-    if (head.read_error) head_status = ST_DESC_ERROR;
-    if (head_aborting) head_status = ST_ABORTED;
-  end
-
-  always_comb begin
-    head_job.ctx = head.meta.ctx;
-    head_job.sq_index = head.meta.sq_index;
-    head_job.seq = head.meta.seq;
-    head_job.opcode = slx_opcode_e'(head.desc.opcode);
-    head_job.ct = head.desc.ct;
-    head_job.secret = head.desc.secret;
-    head_job.irq = head.desc.irq;
-    head_job.width = head.desc.width;
-    head_job.key_handle = head.desc.key_handle;
-    head_job.key_valid = 1'b0;
-    head_job.key_id = '0;
-    head_job.tag = head.desc.tag;
-    head_job.a_addr = head.desc.a_addr;
-    head_job.b_addr = head.desc.b_addr;
-    head_job.res_addr = head.desc.res_addr;
-    head_job.status = head_status;
-    if (head.read_error) begin
-      head_job.opcode = slx_opcode_e'('0);
-      head_job.ct = 1'b0;
-      head_job.secret = 1'b0;
-      head_job.irq = 1'b0;
-      head_job.width = '0;
-      head_job.key_handle = '0;
-      head_job.tag = '0;
-      head_job.a_addr = '0;
-      head_job.b_addr = '0;
-      head_job.res_addr = '0;
-    end
-  end
-
-  // CANCELLED STAGED JOBS
-  logic unused_cancel;
-  assign cancel_ready_o = '0;
-  assign unused_cancel = ^{cancel_valid_i, cancel_job_i};
-
-  // DISPATCH AND ERROR PATH
-  // Both outputs load from the buffer head, so each leaves in fetch order. The target
-  // core is picked among those ready, rotating from the last one used.
+  // DISPATCH
+  // The job goes to a core with a free slot whose halt bit is clear, rotating from the
+  // last one used. The stage keeps its slot free until the offer is taken, so the offer
+  // is accepted in the next cycle.
   logic     [NUM_CORES-1:0] disp_valid_q;
   slx_job_t                 disp_job_q;
   logic     [NUM_CORES-1:0] last_core_q;
@@ -485,17 +425,10 @@ module slx_ring
   logic     [NUM_CORES-1:0] core_pick;
   logic                     disp_fire;
   logic                     disp_open;
-  logic                     err_valid_q;
-  slx_job_t                 err_job_q;
-  logic                     err_open;
-  logic                     to_err;
-  logic                     pop_to_err;
-  logic                     pop_to_disp;
 
   assign disp_fire  = |(disp_valid_q & disp_ready_i);
   assign disp_open  = !(|disp_valid_q) || disp_fire;
-  // A halted core may still take an open job, never a secret one.
-  assign core_avail = disp_ready_i & ~disp_valid_q & ~(head.desc.secret ? core_halted_i : '0);
+  assign core_avail = disp_ready_i & ~disp_valid_q & ~core_halted_i;
 
   slx_rr_onehot #(
       .N(NUM_CORES)
@@ -505,17 +438,12 @@ module slx_ring
       .pick_o   (core_pick)
   );
 
-  assign err_open = !err_valid_q || err_ready_i;
-  assign to_err = head_status != ST_DONE;
-  assign pop_to_err = sweep_done_i && head_valid && to_err && err_open;
-  assign pop_to_disp = sweep_done_i && head_valid && !to_err && disp_open && (|core_avail);
-  assign pop = pop_to_err || pop_to_disp;
+  assign pop_to_disp = sweep_done_i && fetched_disp_valid && disp_open && (|core_avail);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       disp_valid_q <= '0;
       last_core_q  <= NUM_CORES'(1) << (NUM_CORES - 1);
-      err_valid_q  <= 1'b0;
     end else begin
       if (pop_to_disp) begin
         disp_valid_q <= core_pick;
@@ -523,20 +451,72 @@ module slx_ring
       end else if (disp_fire) begin
         disp_valid_q <= '0;
       end
-      if (pop_to_err) err_valid_q <= 1'b1;
-      else if (err_ready_i) err_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pop_to_disp) disp_job_q <= head_job;
-    if (pop_to_err) err_job_q <= head_job;
+    if (pop_to_disp) disp_job_q <= fetched_disp_job;
   end
 
   assign disp_valid_o = disp_valid_q;
-  assign disp_job_o = disp_job_q;
+  assign disp_job_o   = disp_job_q;
+
+  // ERROR PATH
+  // Invalid and aborted descriptors and cancelled staged jobs take turns. Source 0 is
+  // the fetched buffer and source 1 + c the stage of core c.
+  localparam int unsigned ErrSources = NUM_CORES + 1;
+
+  logic                      err_valid_q;
+  slx_job_t                  err_job_q;
+  logic                      err_open;
+  logic     [ErrSources-1:0] err_request;
+  logic     [ErrSources-1:0] err_last_q;
+  logic     [ErrSources-1:0] err_pick;
+  logic                      err_load;
+  slx_job_t                  err_next;
+
+  assign err_open = !err_valid_q || err_ready_i;
+  assign err_request = {cancel_valid_i, fetched_err_valid};
+
+  slx_rr_onehot #(
+      .N(ErrSources)
+  ) u_err_pick (
+      .request_i(err_request),
+      .last_i   (err_last_q),
+      .pick_o   (err_pick)
+  );
+
+  assign err_load = sweep_done_i && err_open && (|err_request);
+  assign pop_to_err = err_load && err_pick[0];
+  assign cancel_ready_o = err_load ? err_pick[ErrSources-1:1] : '0;
+
+  always_comb begin
+    err_next = err_pick[0] ? fetched_err_job : '0;
+    for (int unsigned c = 0; c < NUM_CORES; c++) begin
+      if (err_pick[c+1]) err_next = err_next | cancel_job_i[c];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+      err_last_q  <= ErrSources'(1) << (ErrSources - 1);
+    end else begin
+      if (err_load) begin
+        err_valid_q <= 1'b1;
+        err_last_q  <= err_pick;
+      end else if (err_ready_i) begin
+        err_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (err_load) err_job_q <= err_next;
+  end
+
   assign err_valid_o = err_valid_q;
-  assign err_job_o = err_job_q;
+  assign err_job_o   = err_job_q;
 
   // ASSERTIONS
   logic [NUM_CORES+$bits(slx_job_t)-1:0] disp_payload;
@@ -547,11 +527,12 @@ module slx_ring
   `SLX_ASSERT_HANDSHAKE(ErrStable, err_valid_o, err_ready_i, err_job_o, clk_i, rst_ni)
   `SLX_ASSERT(DispOneHot, $onehot0(disp_valid_o), clk_i, rst_ni)
   `SLX_ASSERT(DispValidJob, |disp_valid_o |-> disp_job_o.status == ST_DONE, clk_i, rst_ni)
-  `SLX_ASSERT(SecretNotHalted, pop_to_disp && head_job.secret |-> !(|(core_pick & core_halted_i)),
+  `SLX_ASSERT(NoPickHalted, pop_to_disp |-> !(|(core_pick & core_halted_i)), clk_i, rst_ni)
+  `SLX_ASSERT(PopsApart, pop_to_disp && pop_to_err |-> fetched_disp_job.ctx != fetched_err_job.ctx,
               clk_i, rst_ni)
   `SLX_ASSERT(ErrInvalidJob, err_valid_o |-> err_job_o.status != ST_DONE, clk_i, rst_ni)
   `SLX_ASSERT(MetaRoom, pick_fire |-> meta_ready, clk_i, rst_ni)
-  `SLX_ASSERT(BeatOwned, desc_arrive |-> meta_valid && fetched_ready, clk_i, rst_ni)
+  `SLX_ASSERT(BeatOwned, desc_arrive |-> meta_valid, clk_i, rst_ni)
   `SLX_ASSERT(
       BeatIndex,
       beat_take |-> rd_beat_i.beat < XferBeatsBits'(DescBeats) && rd_beat_i.last == (rd_beat_i.beat == XferBeatsBits'(DescBeats - 1)),
@@ -561,6 +542,16 @@ module slx_ring
   `SLX_ASSERT(InflightCount, 32'(inflight_q) == 32'(meta_count) + 32'(fetched_count), clk_i, rst_ni)
   `SLX_ASSERT(InflightBound, inflight_q <= SlotBits'(FetchSlots), clk_i, rst_ni)
   `SLX_ASSERT(NoticeUnknownCtx, notice_valid_i |-> 32'(notice_ctx_i) < NUM_CTX, clk_i, rst_ni)
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_cancel_assert
+    `SLX_ASSERT_HANDSHAKE(CancelStable, cancel_valid_i[c], cancel_ready_o[c], cancel_job_i[c],
+                          clk_i, rst_ni)
+    `SLX_ASSERT(CancelAborted,
+                cancel_valid_i[c] |-> cancel_job_i[c].status == ST_ABORTED && |(abort_o & ctx_onehot(
+                    cancel_job_i[c].ctx
+                )),
+                clk_i, rst_ni)
+  end
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : gen_ctx_assert
     logic                 enabled;
@@ -592,7 +583,15 @@ module slx_ring
     logic                 disp_here;
     logic [IndexBits-1:0] disp_step;
 
-    assign pop_here  = pop && head.meta.ctx == CtxBits'(c);
+    logic [IndexBits-1:0] pop_seq;
+    logic [IndexBits-1:0] pop_index;
+
+    assign pop_here = (pop_to_disp && fetched_disp_job.ctx == CtxBits'(c)) ||
+                      (pop_to_err && fetched_err_job.ctx == CtxBits'(c));
+    assign pop_seq = (pop_to_err && fetched_err_job.ctx == CtxBits'(c)) ? fetched_err_job.seq :
+                                                                          fetched_disp_job.seq;
+    assign pop_index = (pop_to_err && fetched_err_job.ctx == CtxBits'(c)) ?
+                       fetched_err_job.sq_index : fetched_disp_job.sq_index;
     assign disp_here = disp_fire && disp_job_o.ctx == CtxBits'(c);
     assign disp_step = (disp_job_o.seq - last_disp_seq_q) & cq_mask[c];
 
@@ -619,8 +618,8 @@ module slx_ring
       end
     end
 
-    `SLX_ASSERT(PopSeqOrder, pop_here |-> head.meta.seq == next_seq_q, clk_i, rst_ni)
-    `SLX_ASSERT(PopIndexOrder, pop_here |-> head.meta.sq_index == next_index_q, clk_i, rst_ni)
+    `SLX_ASSERT(PopSeqOrder, pop_here |-> pop_seq == next_seq_q, clk_i, rst_ni)
+    `SLX_ASSERT(PopIndexOrder, pop_here |-> pop_index == next_index_q, clk_i, rst_ni)
     `SLX_ASSERT(DispSeqOrder,
                 disp_here && disp_seen_q |-> disp_step != '0 && SizeBits'(disp_step) <= ring_size(
                     cfg_i[c].cq_log2
@@ -654,7 +653,6 @@ module slx_ring
 
   // UNUSED
   logic unused_beat;
-  assign unused_beat = ^{rd_beat_i.tag, meta_valid, meta_ready, fetched_ready, meta_count,
-                         fetched_count};
+  assign unused_beat = ^{rd_beat_i.tag, meta_valid, meta_ready, meta_count, fetched_count};
 
 endmodule
