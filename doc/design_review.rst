@@ -155,3 +155,56 @@ list carries it.
      - Top test ``key_result_id`` (``make test``). ``unit_key`` (one packet per
        accepted request, with its ID, and none for a withdrawn one) and
        ``unit_cpl`` (packet length and data per outcome).
+   * - 15
+     - Context A is aborted with one job staged behind a constant-time job of
+       context B. The staged job waits until B's job ends, then runs after
+       software has restarted A, which gives a second record and a write
+       into a buffer that A has reused.
+     - high
+     - A staged job of an aborting context that its core has not taken ends
+       at once through the cancel path of the stage to the ring's error path.
+       Its slot is marked dead, cleared if secret, freed, and never loaded
+       into the core.
+     - Top test ``abort_blocked`` (planned). ``unit_ring`` case
+       ``abort_blocked`` (cancel of a staged job behind long jobs of
+       another context, restart before they end).
+   * - 16
+     - A secret result packet of the aborting context is stalled on the key
+       result stream, and the abort bound has no term for the key manager.
+     - medium
+     - An abort never cuts a started packet. The stall enters the bound as
+       its own term ``S``, counted only while a packet of the aborting
+       context is open, and a record of that context never waits behind
+       another context's stalled packet.
+     - Top test ``abort_key`` (planned).
+   * - 17
+     - An abort of A waits behind descriptors of B fetched before A's own,
+       and A's records wait behind B's result writes in the DMA, so the
+       old bound, counted from the dispatch of B's descriptors, had no
+       limit while B's jobs ran.
+     - high
+     - The fetch buffer sends entries of an aborting context to the error
+       path at once, ahead of older entries of other contexts. The bound is
+       counted from the abort write and counts the writes queued ahead of
+       the records as ``k*L``.
+     - Top test ``abort_blocked`` (planned). ``unit_ring`` case
+       ``abort_blocked``, AbortEnds in ``order_ring`` with the core never
+       ready (``make formal``).
+   * - 18
+     - Every core is halted by debug and a job of B sits in a halted core's
+       stage, or at the head of the fetch order, and jobs of other contexts
+       wait on it.
+     - high
+     - A halted core counts as full for every job, so no job is dispatched
+       into it. Dispatch takes the oldest entry that some core can take.
+     - Top test ``abort_halted`` (planned). ``unit_ring`` case
+       ``abort_halted`` (abort during a full halt, and every context
+       completing on the one core left running).
+   * - 19
+     - A DBG_CTRL write sets a halt bit in the cycle in which the ring
+       assigns a secret job to that core.
+     - medium
+     - The halt being written already counts as set for the ring's pick, and
+       the write is refused if a secret job was assigned a cycle earlier.
+     - Top test ``abort_halted`` (planned). ``unit_ring`` case
+       ``halt_against_secret``, which sees both orders.

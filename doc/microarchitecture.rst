@@ -130,6 +130,11 @@ slx_ring
    output logic            [NC-1:0]    disp_valid_o,
    output slx_job_t                    disp_job_o,
    input  logic            [NC-1:0]    disp_ready_i,
+   input  logic            [NC-1:0]    core_halted_i,  // halt bits, no new job
+   // untaken jobs of an aborting context, from the stages
+   input  logic            [NC-1:0]    cancel_valid_i,
+   input  slx_job_t        [NC-1:0]    cancel_job_i,   // status ABORTED
+   output logic            [NC-1:0]    cancel_ready_o,
    // invalid and aborted descriptors to slx_cpl
    output logic                        err_valid_o,
    output slx_job_t                    err_job_o,      // status set
@@ -145,6 +150,44 @@ whose write failed. Each of them completes exactly one slot, so both move the
 completion tail. ``disp_valid_o`` has at most one bit set. ``status_o.idle`` is high when
 ``cq_tail == cq_reserved``. A context leaves ABORTING when it is idle, and
 then its submission head jumps to the tail.
+
+Fetched descriptors
+^^^^^^^^^^^^^^^^^^^
+
+A fetch reserves its completion slot at the pick, and at most four picks are
+in flight or held (``inflight_q``). The four beats of a descriptor are
+assembled and pass through one intake register, where ``slx_ring_check``
+runs, into ``slx_ring_fetched``. That unit holds four entries in flops, each
+a complete ``slx_job_t`` with the status of its checks, a one-hot context and
+two bit masks: ``older_q`` marks the held entries that arrived before it and
+``same_q`` those of them from the same context. Both masks are set from the
+held entries when the entry is written and lose a bit when another entry
+leaves. There is no search over storage, only AND and OR over four entries.
+
+- An entry may leave only when ``same_q`` is clear, so each context leaves
+  in fetch order and at most one entry of a context is a candidate.
+- An entry whose status is not DONE, or whose context is aborting, is an
+  error candidate. The abort is applied here and not at the intake, so an
+  entry that starts waiting before the abort still leaves at once.
+- Among the candidates of each kind the oldest is chosen, that is the one
+  whose ``older_q`` has no bit of another candidate. One dispatch and one
+  error pop can happen in the same cycle, always of different contexts.
+
+The dispatch register is loaded when some core has ``disp_ready_i`` high,
+no offer waiting and ``core_halted_i`` low. The core is picked round-robin
+among those. A stage keeps its free slot until a dispatch fills it, so the
+offer is taken in the next cycle and a busy core never holds an entry. A
+halted core is treated as full for every job, open or secret.
+
+The error register takes from the buffer and from the cancel inputs of the
+stages by round-robin over ``1 + NC`` sources. A cancel carries an untaken
+staged job of an aborting context, and its record reaches ``slx_cpl`` like
+any other error-path job. Sequence numbers put it in order there.
+
+An abort is therefore held up only by the context's own work: its descriptor
+reads in flight, a job of it in a core, its records and result packets, and
+the shared DMA and completion queues, whose share is counted in the abort
+bound of the interface specification.
 
 slx_dma
 ~~~~~~~
@@ -412,8 +455,8 @@ waits for the word to be taken.
   storage in ``slx_key``.
 
 The stage never requests an ID for a slot whose context is being aborted in
-that cycle, which ``slx_key`` asserts. ``slx_ring`` does not dispatch a
-secret job to a core whose ``core_halted_i`` bit is set.
+that cycle, which ``slx_key`` asserts. ``slx_ring`` does not dispatch any
+job to a core whose ``core_halted_i`` bit is set.
 
 Reduction core
 --------------

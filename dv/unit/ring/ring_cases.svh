@@ -710,3 +710,195 @@ task automatic case_irq_meet();
     read_expect(RegIrqStatus, 32'h0, '1, RESP_OKAY, "all bits clear");
   end
 endtask
+
+// ABORT PAST OTHER CONTEXTS
+task automatic halt_core(input int unsigned k, input bit halt, input string what);
+  write_expect(RegDbgCtrl, (32'(k) << 4) | 32'(halt), RESP_OKAY, what);
+endtask
+
+// The context leaves ABORTING by itself, so its records and indices restart from the tail.
+task automatic after_abort(input int unsigned c);
+  forget_unfetched(c);
+  next_record[c] = sw_tail[c];
+  next_fetch[c] = sw_tail[c];
+  aborted_ok[c] = 0;
+endtask
+
+task automatic expect_abort_time(input int unsigned c, input int unsigned limit,
+                                 input string what);
+  wait_idle(c, limit, what);
+  wait_cycles(2);
+  expect_state(c, CTX_ACTIVE, {what, ": abort finished"});
+  check(last_abort_cycles[c] <= limit, $sformatf(
+        "%s: abort took %0d cycles", what, last_abort_cycles[c]));
+  $display("%s: abort of context %0d took %0d cycles", what, c, last_abort_cycles[c]);
+endtask
+
+// Context B fills both cores with long jobs, one more staged behind each, and the fetch
+// buffer. A has one job staged behind B and two fetched behind B's. The abort of A ends
+// while every job of B is still running, and new jobs of A each get one record.
+task automatic case_abort_blocked();
+  int unsigned a;
+  int unsigned b;
+  int unsigned cancels_before;
+  a = 0;
+  b = CtxLast;
+  cancels_before = u_sink.cancels;
+  u_sink.staging = 1;
+  u_sink.long_cycles = 4000;
+  u_sink.ready_pct = 100;
+  setup_ctx(a, 5, 12, 1);
+  setup_ctx(b, 5, 12, 1);
+  watch(b);
+
+  post(b, NUM_CORES, KIND_LONG);
+  while (dispatch_count[b] < NUM_CORES) @(posedge clk);
+  post(a, 1, KIND_VALID);
+  while (dispatch_count[a] < 1) @(posedge clk);
+  if (NUM_CORES > 1) post(b, NUM_CORES - 1, KIND_LONG);
+  while (dispatch_count[b] < 2 * NUM_CORES - 1) @(posedge clk);
+  post(b, 2, KIND_LONG);
+  wait_fetches(b, 2 * NUM_CORES + 1, 2000);
+  post(a, 2, KIND_VALID);
+  wait_fetches(a, 3, 2000);
+  wait_cycles(60);
+  check(u_ring.u_fetched.valid_q == '1, "fetch buffer not full before the abort");
+  check(record_count[b] == 0 && record_count[a] == 0, "records before the abort");
+
+  aborted_ok[a] = 1;
+  write_expect(ctx_reg(a, RegCtxCtrl), 32'h0103, RESP_OKAY, "abort");
+  expect_abort_time(a, 400, "abort_blocked");
+  check(record_count[a] == 3, $sformatf("%0d records of the aborted context", record_count[a]));
+  // the slot freed by the cancel may take the next job of B, which then waits too
+  check(record_count[b] == 0 && dispatch_count[b] <= 2 * NUM_CORES,
+        "the other context completed during the abort");
+  check(u_sink.cancels == cancels_before + 1, $sformatf(
+        "%0d staged jobs cancelled", u_sink.cancels - cancels_before));
+  after_abort(a);
+
+  // restarted context, still behind the long jobs
+  post(a, 3, KIND_VALID);
+  wait_records(a, 30000, "after abort");
+  wait_records(b, 30000, "other context");
+  check(record_count[a] == 6, $sformatf("%0d records of the restarted context", record_count[a]));
+endtask
+
+// Every core halted, a secret job of B first in fetch order. A's abort ends during the
+// halt, and B completes once it is released. Then one core halted of two.
+task automatic case_abort_halted();
+  int unsigned a;
+  int unsigned b;
+  a = 0;
+  b = CtxLast;
+  u_sink.staging = 1;
+  u_sink.ready_pct = 100;
+  setup_ctx(a, 5, 12, 1);
+  setup_ctx(b, 5, 12, 1);
+  for (int unsigned k = 0; k < NUM_CORES; k++) halt_core(k, 1, "halt");
+
+  post(b, 1, KIND_SECRET);
+  wait_fetches(b, 1, 2000);
+  post(b, 1, KIND_VALID);
+  post(a, 2, KIND_VALID);
+  wait_fetches(a, 2, 2000);
+  wait_cycles(60);
+  check(dispatch_count[a] + dispatch_count[b] == 0, "dispatch into a halted core");
+
+  aborted_ok[a] = 1;
+  write_expect(ctx_reg(a, RegCtxCtrl), 32'h0103, RESP_OKAY, "abort");
+  expect_abort_time(a, 400, "abort_halted");
+  check(record_count[a] == 2 && record_count[b] == 0, "records during the halt");
+  after_abort(a);
+  for (int unsigned k = 0; k < NUM_CORES; k++) halt_core(k, 0, "release");
+  wait_records(b, 5000, "after the release");
+
+  if (NUM_CORES > 1) begin
+    int unsigned core0_before;
+    halt_core(0, 1, "halt core 0");
+    core0_before = core_dispatches[0];
+    post(a, 6, KIND_VALID);
+    post(1, 6, KIND_SECRET);
+    post(b, 6, KIND_VALID);
+    wait_records(a, 10000, "one core halted");
+    wait_records(b, 10000, "one core halted");
+    check(core_dispatches[0] == core0_before, "dispatch into the halted core");
+    halt_core(0, 0, "release core 0");
+  end
+endtask
+
+// Context 1 needs setting up for the last part of the halted case.
+task automatic case_abort_halted_setup();
+  setup_ctx(1, 5, 12, 1);
+  case_abort_halted();
+  wait_records(1, 10000, "one core halted");
+endtask
+
+// WEIGHTS
+// Every context stays eligible until the first one runs out of descriptors. Over any N
+// consecutive fetches, and dispatches, context c has within w_c of N * w_c / sum(w).
+function automatic void check_share(input int unsigned log[$], input int unsigned weight[4],
+                                    input int unsigned stop, input int unsigned window,
+                                    input string what);
+  int unsigned total;
+  real worst;
+  total = 0;
+  worst = 0.0;
+  foreach (weight[c]) total += weight[c];
+  for (int unsigned start = 0; start + window <= stop; start++) begin
+    int unsigned count[4];
+    count = '{0, 0, 0, 0};
+    for (int unsigned i = start; i < start + window; i++) count[log[i]]++;
+    for (int unsigned c = 0; c < 4; c++) begin
+      real ideal;
+      real miss;
+      ideal = real'(window * weight[c]) / real'(total);
+      miss  = (real'(count[c]) > ideal) ? real'(count[c]) - ideal : ideal - real'(count[c]);
+      if (miss >= real'(weight[c])) begin
+        check(0, $sformatf(
+              "%s: context %0d has %0d of %0d from %0d, ideal %0.1f",
+              what,
+              c,
+              count[c],
+              window,
+              start,
+              ideal
+              ));
+        return;
+      end
+      if (miss > worst) worst = miss;
+    end
+  end
+  $display("%s: %0d windows of %0d checked, largest miss %0.2f", what, stop - window + 1, window,
+           worst);
+endfunction
+
+task automatic case_weights();
+  int unsigned weight[4];
+  int unsigned stop;
+  int unsigned seen[4];
+  weight = '{1, 2, 3, 4};
+  u_sink.ready_pct = 100;
+  u_sink.run_min = 1;
+  u_sink.run_max = 2;
+  u_sink.notice_pct = 100;
+  u_sink.err_ready_pct = 100;
+  u_mem.latency_min = 2;
+  u_mem.latency_max = 6;
+  u_mem.ready_pct = 100;
+  u_mem.gap_pct = 0;
+  for (int unsigned c = 0; c < 4; c++) setup_ctx(c, 8, 12, weight[c]);
+  for (int unsigned c = 0; c < 4; c++) post(c, 24 * weight[c], KIND_VALID);
+  check(!sweep_done, "weights: setup finished within the sweep");
+  for (int unsigned c = 0; c < 4; c++) wait_records(c, 40000, "weights");
+
+  // the stretch ends with the last fetch of the first context to run out
+  seen = '{0, 0, 0, 0};
+  stop = pick_log.size();
+  foreach (pick_log[i]) begin
+    seen[pick_log[i]]++;
+    if (seen[pick_log[i]] == 24 * weight[pick_log[i]] && i + 1 < stop) stop = i + 1;
+  end
+  check(stop >= 120, $sformatf("only %0d fetches with every context eligible", stop));
+  check_share(pick_log, weight, stop, 40, "weights, fetches");
+  check_share(disp_log, weight, stop, 40, "weights, dispatches");
+endtask

@@ -19,6 +19,10 @@ module ring_sink
 
     input logic [NUM_CTX-1:0] abort_i,
 
+    output logic     [NUM_CORES-1:0] cancel_valid_o,
+    output slx_job_t [NUM_CORES-1:0] cancel_job_o,
+    input  logic     [NUM_CORES-1:0] cancel_ready_i,
+
     output logic               notice_valid_o,
     output logic [CtxBits-1:0] notice_ctx_o,
     output logic               record_error_valid_o,
@@ -40,6 +44,7 @@ module ring_sink
   int unsigned err_ready_pct = 100;
   int unsigned notice_pct = 100;
   logic [IndexBits-1:0] cq_mask[NUM_CTX];
+  bit staging = 0;  // one staged job behind the running one, cancelled on abort
 
   // RECORD LOG
   ring_pkg::record_t records[$];
@@ -49,6 +54,9 @@ module ring_sink
   bit busy[NUM_CORES];
   slx_job_t running[NUM_CORES];
   int unsigned remaining[NUM_CORES];
+  bit staged_valid[NUM_CORES];
+  slx_job_t staged[NUM_CORES];
+  int unsigned cancels = 0;
   slx_job_t finished[int unsigned];  // by ctx * 65536 + seq
   logic [IndexBits-1:0] next_seq[NUM_CTX];
   int unsigned notice_rotor;
@@ -89,7 +97,12 @@ module ring_sink
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int k = 0; k < NUM_CORES; k++) busy[k] = 0;
+      for (int k = 0; k < NUM_CORES; k++) begin
+        busy[k] = 0;
+        staged_valid[k] = 0;
+      end
+      cancel_valid_o <= '0;
+      cancel_job_o <= '0;
       finished.delete();
       for (int c = 0; c < NUM_CTX; c++) next_seq[c] = '0;
       notice_rotor = 0;
@@ -118,11 +131,36 @@ module ring_sink
             remaining[k]--;
           end
         end
-        if (disp_valid_i[k] && disp_ready_o[k]) begin
+        // staged jobs: cancelled on abort, otherwise started when the core is free
+        if (cancel_valid_o[k] && cancel_ready_i[k]) begin
+          staged_valid[k] = 0;
+          cancel_valid_o[k] <= 1'b0;
+          cancels++;
+        end else if (staged_valid[k] && !cancel_valid_o[k] && abort_i[staged[k].ctx]) begin
+          cancel_valid_o[k] <= 1'b1;
+          cancel_job_o[k] <= staged[k];
+          cancel_job_o[k].status <= ST_ABORTED;
+        end else if (staged_valid[k] && !cancel_valid_o[k] && !busy[k]) begin
           busy[k] = 1;
-          running[k] = disp_job_i;
-          remaining[k] = (disp_job_i.tag == long_tag) ? long_cycles :
+          running[k] = staged[k];
+          remaining[k] = (staged[k].tag == long_tag) ? long_cycles :
               run_min + random_below(run_max - run_min + 1);
+          staged_valid[k] = 0;
+        end
+        if (disp_valid_i[k] && disp_ready_o[k]) begin
+          if (busy[k] || staged_valid[k]) begin
+            if (staged_valid[k]) begin
+              $display("ring_sink: dispatch into the full stage of core %0d", k);
+              errors++;
+            end
+            staged_valid[k] = 1;
+            staged[k] = disp_job_i;
+          end else begin
+            busy[k] = 1;
+            running[k] = disp_job_i;
+            remaining[k] = (disp_job_i.tag == long_tag) ? long_cycles :
+                run_min + random_below(run_max - run_min + 1);
+          end
         end
       end
 
@@ -167,7 +205,8 @@ module ring_sink
 
 
       for (int k = 0; k < NUM_CORES; k++) begin
-        disp_ready_o[k] <= !busy[k] && !hold_cores && random_below(100) < ready_pct;
+        disp_ready_o[k] <= (!busy[k] || (staging && !staged_valid[k])) && !hold_cores &&
+            random_below(100) < ready_pct;
         core_busy_o[k]  <= busy[k];
         core_secret_o[k] <= busy[k] && running[k].secret;
       end

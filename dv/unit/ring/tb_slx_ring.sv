@@ -107,6 +107,9 @@ module tb_slx_ring
   logic            [NUM_CORES-1:0] core_secret;
   slx_dbg_req_t    [NUM_CORES-1:0] dbg_req;
   logic            [  NUM_CTX-1:0] irq_event = '0;
+  logic            [NUM_CORES-1:0] cancel_valid;
+  slx_job_t        [NUM_CORES-1:0] cancel_job;
+  logic            [NUM_CORES-1:0] cancel_ready;
 
   assign secret_offer = disp_job.secret ? disp_valid : '0;
 
@@ -167,9 +170,9 @@ module tb_slx_ring
       .disp_job_o          (disp_job),
       .disp_ready_i        (disp_ready),
       .core_halted_i       (halted),
-      .cancel_valid_i      ('0),
-      .cancel_job_i        ('0),
-      .cancel_ready_o      (),
+      .cancel_valid_i      (cancel_valid),
+      .cancel_job_i        (cancel_job),
+      .cancel_ready_o      (cancel_ready),
       .err_valid_o         (err_valid),
       .err_job_o           (err_job),
       .err_ready_i         (err_ready),
@@ -205,6 +208,9 @@ module tb_slx_ring
       .err_job_i           (err_job),
       .err_ready_o         (err_ready),
       .abort_i             (abort),
+      .cancel_valid_o      (cancel_valid),
+      .cancel_job_o        (cancel_job),
+      .cancel_ready_i      (cancel_ready),
       .notice_valid_o      (notice_valid),
       .notice_ctx_o        (notice_ctx),
       .record_error_valid_o(record_error_valid),
@@ -458,6 +464,12 @@ module tb_slx_ring
   int unsigned late_offers = 0;  // secret job offered to core 0 as its halt is written
   int unsigned late_picks = 0;  // secret job kept off core 0 by a halt being written
   int unsigned irq_meets = 0;
+  int unsigned disp_log[$];  // context of every dispatch
+  longint abort_start[NUM_CTX];
+  int unsigned last_abort_cycles[NUM_CTX];
+  int unsigned core_dispatches[NUM_CORES];
+  logic [NUM_CORES-1:0] halted_q = '0;
+  logic [NUM_CORES-1:0] offer_open_q = '0;  // an offer was waiting at the end of the cycle
 
   function automatic int unsigned sq_mask(input int unsigned c);
     return (2 << sq_log2[c]) - 1;
@@ -710,6 +722,7 @@ module tb_slx_ring
               "dispatched fields of context %0d index %0d", disp_job.ctx, disp_job.sq_index));
         end
         dispatch_count[disp_job.ctx]++;
+        disp_log.push_back(disp_job.ctx);
         dispatch_last[disp_job.ctx] = cycle;
         for (int unsigned k = 0; k < NUM_CORES; k++) begin
           if (disp_valid[k] && disp_ready[k] && disp_job.secret) begin
@@ -739,6 +752,24 @@ module tb_slx_ring
         if (u_ring.pop_to_disp && u_ring.fetched_disp_job.secret) late_picks++;
       end
       if (|(u_regs.irq_set & u_regs.irq_clear)) irq_meets++;
+
+      // The core of an offer is picked in the cycle before it shows.
+      for (int unsigned k = 0; k < NUM_CORES; k++) begin
+        if (disp_valid[k] && !offer_open_q[k]) begin
+          check(!halted_q[k], $sformatf("job offered to core %0d while its halt bit was set", k));
+        end
+        if (disp_valid[k] && disp_ready[k]) core_dispatches[k]++;
+      end
+      halted_q <= halted;
+
+      for (int unsigned c = 0; c < NUM_CTX; c++) begin
+        if (abort[c] && abort_start[c] < 0) abort_start[c] = cycle;
+        if (!abort[c] && abort_start[c] >= 0) begin
+          last_abort_cycles[c] = int'(cycle - abort_start[c]);
+          abort_start[c] = -1;
+        end
+      end
+      offer_open_q <= disp_valid & ~disp_ready;
 
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
         int unsigned outstanding;
@@ -836,6 +867,12 @@ module tb_slx_ring
     expected.delete();
     expected_tag.delete();
     pick_log.delete();
+    disp_log.delete();
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      abort_start[c] = -1;
+      last_abort_cycles[c] = 0;
+    end
+    for (int unsigned k = 0; k < NUM_CORES; k++) core_dispatches[k] = 0;
     error_records = 0;
     u_mem.mem.delete();
     u_mem.bad.delete();
@@ -873,6 +910,7 @@ module tb_slx_ring
     u_mem.gap_pct = 10;
     u_sink.ready_pct = 80;
     u_sink.hold_cores = 0;
+    u_sink.staging = 0;
     u_sink.run_min = 1;
     u_sink.run_max = 8;
     u_sink.long_tag = LongTag;
@@ -1041,9 +1079,39 @@ module tb_slx_ring
     case_finished = 13;
   end
 
+  initial begin : run_abort_blocked
+    int unsigned errors_before;
+    wait (case_now == 14);
+    errors_before = errors;
+    start_case(8);
+    case_abort_blocked();
+    end_case("abort_blocked", errors_before);
+    case_finished = 14;
+  end
+
+  initial begin : run_abort_halted
+    int unsigned errors_before;
+    wait (case_now == 15);
+    errors_before = errors;
+    start_case(8);
+    case_abort_halted_setup();
+    end_case("abort_halted", errors_before);
+    case_finished = 15;
+  end
+
+  initial begin : run_weights
+    int unsigned errors_before;
+    wait (case_now == 16);
+    errors_before = errors;
+    start_case(1500);
+    case_weights();
+    end_case("weights", errors_before);
+    case_finished = 16;
+  end
+
   initial begin : sequencer
     $display("tb_slx_ring: W %0d, %0d cores, %0d contexts, seed %0d", W, NUM_CORES, NUM_CTX, Seed);
-    for (int unsigned i = 1; i <= 13; i++) begin
+    for (int unsigned i = 1; i <= 16; i++) begin
       case_now = i;
       wait (case_finished == i);
     end
