@@ -1,7 +1,5 @@
 # Unbounded attempts at the order_cpl and order_ring properties with abc pdr,
-# on the same harnesses and partner rules. The ring task also holds the core
-# ready within 2 cycles (SLX_FV_CORE_READY), because without it a busy core
-# holds the buffer head and AbortEnds is false for any bound.
+# on the same harnesses and partner rules.
 [tasks]
 cpl
 ring
@@ -16,7 +14,7 @@ abc pdr
 [script]
 cpl: read_slang -D FORMAL -D SLX_FV_POST_CYCLES=4 -I . slx_pkg.sv slx_cpl_pkg.sv slx_fifo.sv slx_ram_1r1w.sv slx_rr_pick.sv slx_cpl_reorder.sv slx_fv_order_cpl_props.sv slx_fv_order_cpl_bind.sv slx_fv_order_cpl.sv --top slx_fv_order_cpl
 cpl: prep -top slx_fv_order_cpl
-ring: read_slang -D FORMAL -D SLX_FV_ABORT_CYCLES=36 -D SLX_FV_CORE_READY -I . slx_pkg.sv slx_axi_pkg.sv slx_fifo.sv slx_rr_onehot.sv slx_ring_check.sv slx_ring.sv slx_fv_order_ring_props.sv slx_fv_order_ring_bind.sv slx_fv_order_ring.sv --top slx_fv_order_ring
+ring: read_slang -D FORMAL -D SLX_FV_ABORT_CYCLES=37 -I . slx_pkg.sv slx_axi_pkg.sv slx_fifo.sv slx_rr_onehot.sv slx_ring_check.sv slx_ring_fetched.sv slx_ring.sv slx_fv_order_ring_props.sv slx_fv_order_ring_bind.sv slx_fv_order_ring.sv --top slx_fv_order_ring
 ring: prep -top slx_fv_order_ring
 async2sync
 
@@ -31,6 +29,7 @@ async2sync
 ../rtl/top/slx_cpl_reorder.sv
 ../rtl/common/slx_rr_onehot.sv
 ../rtl/top/slx_ring_check.sv
+../rtl/top/slx_ring_fetched.sv
 ../rtl/top/slx_ring.sv
 slx_fv_order_cpl_props.sv
 slx_fv_order_cpl_bind.sv

@@ -19,7 +19,8 @@ module slx_fv_order_ring
     input logic                    beat_valid_i,
     input logic                    beat_error_i,
     input logic                    beat_good_i,     // descriptor passes validation
-    input logic                    disp_ready_i,
+    input logic                    disp_ready_i,    // the core may stay busy for ever
+    input logic                    halted_i,
     input logic                    err_ready_i,
     input logic                    notice_valid_i,
     input logic                    notice_ctx_i,
@@ -107,7 +108,7 @@ module slx_fv_order_ring
       .disp_valid_o        (disp_valid),
       .disp_job_o          (disp_job),
       .disp_ready_i        (disp_ready_i),
-      .core_halted_i       (1'b0),
+      .core_halted_i       (halted_i),
       .cancel_valid_i      (1'b0),
       .cancel_job_i        ('0),
       .cancel_ready_o      (),
@@ -192,7 +193,6 @@ module slx_fv_order_ring
   // PARTNER LATENCY
   logic [WaitBits-1:0] req_wait_q;
   logic [WaitBits-1:0] beat_wait_q;
-  logic [WaitBits-1:0] disp_wait_q;
   logic [WaitBits-1:0] err_wait_q;
   logic [NUM_CTX-1:0][WaitBits-1:0] notice_wait_q;
 
@@ -200,24 +200,16 @@ module slx_fv_order_ring
     if (!rst_ni) begin
       req_wait_q <= '0;
       beat_wait_q <= '0;
-      disp_wait_q <= '0;
       err_wait_q <= '0;
       notice_wait_q <= '0;
     end else begin
       req_wait_q  <= (rd_req_valid && !rd_req_ready_i) ? req_wait_q + 1'b1 : '0;
       beat_wait_q <= (queue_count_q != '0 && !beat_valid_i) ? beat_wait_q + 1'b1 : '0;
-`ifdef SLX_FV_CORE_READY
-      // The ring offers a job only to a core that is already ready, so a core that
-      // stays busy holds the buffer head and every abort queued behind it. The abort
-      // bound needs the core ready again within the latency, offered a job or not.
-      disp_wait_q <= !disp_ready_i ? disp_wait_q + 1'b1 : '0;
-`else
-      disp_wait_q <= (disp_valid[0] && !disp_ready_i) ? disp_wait_q + 1'b1 : '0;
-`endif
-      err_wait_q <= (err_valid && !err_ready_i) ? err_wait_q + 1'b1 : '0;
+      err_wait_q  <= (err_valid && !err_ready_i) ? err_wait_q + 1'b1 : '0;
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
-        notice_wait_q[c] <= (owed_q[c] != '0 && !(notice_valid_i && 32'(notice_ctx_i) == c)) ?
-            notice_wait_q[c] + 1'b1 : '0;
+        notice_wait_q[c] <= (abort[c] && owed_q[c] != '0 &&
+                             !(notice_valid_i && 32'(notice_ctx_i) == c)) ? notice_wait_q[c] + 1'b1 :
+                                                                             '0;
       end
     end
   end
@@ -229,7 +221,7 @@ module slx_fv_order_ring
       if (notice_valid_i) assume (32'(notice_ctx_i) < NUM_CTX && owed_q[notice_ctx_i] != '0);
       assume (32'(req_wait_q) < Latency);
       assume (32'(beat_wait_q) < Latency);
-      assume (32'(disp_wait_q) < Latency);
+      if (disp_valid[0]) assume (disp_ready_i);
       assume (32'(err_wait_q) < Latency);
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
         assume (32'(notice_wait_q[c]) < Latency);
