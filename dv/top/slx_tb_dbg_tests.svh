@@ -126,10 +126,24 @@ class slx_tb_dbg_tests;
     seen = job.record_cycle != 0;
   endtask
 
-  // Submits a job with every core halted and returns the core it sits on, with the other cores released.
+  // Waits until the descriptor of a job has been read, which moves SQ_HEAD past it.
+  task wait_fetched(int unsigned c, slx_tb_job job, int unsigned timeout);
+    bit [31:0] value;
+    longint unsigned start = slx_tb_cycle;
+    do lite.read_ok(env.ctx[c].addr(REG_SQ_HEAD), value);
+    while (value[15:0] == 16'(job.index) && slx_tb_cycle - start < timeout);
+  endtask
+
+  // Holds a job halted before its first update and returns its core, with the other
+  // cores released. A halted core takes no new job, so the job is sent to the one core
+  // left running, and that core is halted once the descriptor has been read. The operand
+  // reads that follow take at least the memory latency, so the halt comes first.
   task hold_job(int unsigned c, slx_tb_job job, output int core);
-    dbg.halt_all();
+    int unsigned target = env.num_cores - 1;
+    for (int unsigned other = 0; other < env.num_cores; other++) dbg.halt(other, other != target);
     env.submit(c, job);
+    wait_fetched(c, job, 20000);
+    dbg.halt(target);
     find_core(job, 20000, core);
     for (int unsigned other = 0; other < env.num_cores; other++) if (other != core) dbg.halt(other, 0);
   endtask

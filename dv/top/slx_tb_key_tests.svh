@@ -522,13 +522,20 @@ class slx_tb_key_tests extends slx_tb_tests;
     slx_tb_job jobs[$];
     bit [31:0] value;
     int resp;
-    for (int unsigned core = 0; core < env.num_cores; core++) lite.write_ok(REG_DBG_CTRL, 32'h1 | core << 4);
+    // A halted core takes no new job, so the cores are halted once the descriptors have
+    // been read, while the operand reads are still on their way.
     for (int unsigned c = 0; c < used; c++) begin
       slx_tb_job job = plain("read after reset");
       jobs.push_back(job);
       env.setup(c);
       env.submit(c, job);
     end
+    for (int unsigned c = 0; c < used; c++) begin
+      longint unsigned start = slx_tb_cycle;
+      do lite.read_ok(env.ctx[c].addr(REG_SQ_HEAD), value);
+      while (value[15:0] == 16'(jobs[c].index) && slx_tb_cycle - start < 20000);
+    end
+    for (int unsigned core = 0; core < env.num_cores; core++) lite.write_ok(REG_DBG_CTRL, 32'h1 | core << 4);
     for (int unsigned core = 0; core < env.num_cores; core++) begin
       longint unsigned start = slx_tb_cycle;
       slx_tb_job job;
