@@ -675,8 +675,10 @@ the next eligible context in increasing number, wrapping at NUM_CTX.
   so a test counts fetches per context on AR.
 
 A fetched descriptor that fails a check, or whose context is aborting, goes
-to the record path at once, without waiting for a core or for descriptors
-fetched before it. Every other descriptor is dispatched to the staging slot
+to the record path without waiting for a core or for descriptors of other
+contexts fetched before it. It waits only for older descriptors of its own
+context, and the descriptors of an aborting context leave one after another.
+Every other descriptor is dispatched to the staging slot
 of a core. In each cycle the oldest such descriptor whose context has no
 older descriptor waiting is dispatched, to any core that has a free staging
 slot and whose halt bit is clear. A core with its halt bit set takes no new

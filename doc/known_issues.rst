@@ -112,28 +112,31 @@ before the ring step, which adds about a minute).
   ``slx_ring`` and the whole ``slx_cpl`` together. The result slots, the
   write path and the notice that ``slx_cpl`` returns to the ring are modelled
   by free inputs and are not proved.
-- Both ordering proofs are bounded (``order_cpl`` at depth 13, ``order_ring``
-  at depth 24), and AbortEnds has no passing proof. Its bound of 36 cycles was
-  worked out from the RTL, not found by a tool. With the core ready again
-  within 2 cycles (``SLX_FV_CORE_READY``), the longest abort of the ring
-  harness has both jobs of the aborted context behind two jobs of the other
-  context, with 15 descriptor beats still to come at one every other cycle.
-  The context then stays in ABORTING for at most 35 cycles. A run that reaches
-  this case from reset needs at least 47 steps, and at depth 24 no abort can
-  last 36 cycles. A deeper abc bmc3 run with the bound at 34 was stopped at
-  step 28, because each step took about half as long again as the one before
-  (step 28 alone took over 3 minutes). The same reasoning gives 17 cycles for
-  an abort of one job, which the harness confirms. With the core ready rule it
-  fails at step 22 with the bound at 17 and passes to depth 25 with the bound
-  at 18. Without the rule and with the bound at 16 it fails at step 21.
-- The ring offers a job to a core only while that core is ready, and the head
-  of the fetch buffer waits while every core is busy. An abort therefore also
-  waits for the jobs of other contexts fetched ahead of its own, until a core
-  takes them. This wait can last the rest of the longest job on a core, and
-  a secret job at the head waits for as long as every core is halted by
-  debug. The interface specification now counts the abort time from the end
-  of this wait. Without the core ready rule the ring harness has no abort
-  bound at all, so no proof covers the wait, and no test measures it.
+- Both ordering proofs in ``make ci`` are bounded (``order_cpl`` at depth 13,
+  ``order_ring`` at depth 20). The core of the ring harness may now stay
+  busy for ever, and the only liveness rules are the read DMA, the error
+  path and, for a context that is aborting, the completion writer, each
+  answering within 2 cycles. AbortEnds has a bound of 37 cycles, worked out
+  from the RTL. The longest abort takes 36 cycles and is first reached at
+  step 47, so depth 20 does not reach it.
+- ``check:formal_order_ring_deep``: the same harness at depth 50, which
+  reaches the longest abort, has not finished. On the loaded machine smtbmc
+  took about a minute per step near step 18, so the run needs well over an
+  hour, and it is in ``make formal`` only.
+- The abort bound of the interface specification is worked out by reading
+  ``slx_ring``, ``slx_stage``, ``slx_cpl`` and ``slx_dma``, counting each burst
+  that can be answered before the last record of the context as one memory
+  latency. It is loose by design and has not been proved. The count takes one
+  record of every other context ahead of each record of the aborting
+  context, which is what the round-robin read of the reorder storage gives.
+  A record that arrives in order bypasses that storage and can take the last
+  place in the post FIFO first, and no limit on such bypasses has been
+  shown.
+- The top tests ``abort_blocked``, ``abort_key``, ``abort_halted`` and
+  ``weights`` of design review rows 15 to 19 are not written yet, and no top
+  test measures the abort bound. The ``unit_ring`` cases of the same names
+  (without ``abort_key``) run the ring against a stand-in, where the aborts
+  took 7 and 5 cycles.
 - ``check:formal_order_pdr``: both tasks timed out undecided, each after its
   own 30 minutes on one core shared with other jobs. In the cpl task abc pdr
   proved 3 of its 13 assertions and reached frame 16 on the rest. In the ring
