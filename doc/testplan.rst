@@ -252,8 +252,8 @@ work with one core and with two.
        dropped, abort of a constant-time job held on a halted core after one
        step, lock set after two steps of another
      - No record while halted. The strap drop resumes every core and clears
-       the halt bits. The aborted job ends ABORTED within 2,000 cycles plus
-       the drain time, and the lock releases the halted core.
+       the halt bits. The aborted job ends ABORTED within the abort bound,
+       and the lock releases the halted core.
    * - debug_reset
      - Halt, reset, a debug read and write presented in the first cycle after
        the release, then four rounds of strap pulses in mid job, two of them
@@ -333,6 +333,27 @@ cover races at the register port:
   and one cycle after the cycle in which a W1C write of IRQ_STATUS is
   performed. The bit must read 1 after the write in the last two cases and
   0 in the first.
+
+Three more cases cover dispatch and abort. The stand-in can hold one staged
+job behind the running one on each core and cancels it when its context
+aborts, as ``slx_stage`` does.
+
+- ``abort_blocked`` fills both cores with long jobs of one context, one job
+  of a second context staged behind them and the fetch buffer with two more
+  of each, the second context's last. Its abort must end within 400 cycles
+  while no job of the first context completes, with three ABORTED records
+  and exactly one cancel. New jobs of the restarted context then each get one
+  record, and no aborted job is dispatched.
+- ``abort_halted`` halts every core with a secret job first in fetch order.
+  Nothing is dispatched, the abort of the other context ends within 400
+  cycles during the halt, and the secret job completes after the release.
+  With core 0 alone halted, three contexts complete on core 1 and core 0
+  gets no dispatch. A monitor fails any offer to a core whose halt bit was
+  set in the cycle of the pick.
+- ``weights`` posts ``24*w`` jobs on each of four contexts with weights 1 to
+  4 during the sweep. Up to the last fetch of the first context to run out,
+  every window of 40 fetches, and of 40 dispatches, must give each context
+  ``n_c`` with ``|n_c - 40*w_c/10| < w_c``.
 
 Coverage
 --------
@@ -573,9 +594,12 @@ handshake rules by assumptions.
   context and sequence number, so a record read from the wrong entry is seen.
 - ``order_ring`` drives ``slx_ring`` with one core. Software posts
   descriptors into free slots, the read DMA returns four beats per request in
-  order, and a descriptor is valid or invalid at random. The core, the error
-  path and the completion writer each answer within 2 cycles, and a notice
-  or failed record arrives only for a job that was taken.
+  order, and a descriptor is valid or invalid at random. The core may stay
+  busy for ever and its halt bit is free. Its stage takes an offer in the
+  cycle it is made, as a free stage slot does. The read DMA and the error
+  path answer within 2 cycles, the completion writer does so only for a
+  context that is aborting, and a notice or failed record arrives only for a
+  job that was taken.
 
 The properties sit in ``formal/slx_fv_order_cpl_props.sv`` and
 ``formal/slx_fv_order_ring_props.sv``. Each is written as an immediate
@@ -594,21 +618,23 @@ Payload and drain               order_cpl   Each record carries its own tag, and
 PopInOrder                      order_ring  Descriptors leave the fetch buffer in sequence
                                             order per context
 PopReserved                     order_ring  Each one has a reserved slot without a record
-AbortEnds                       order_ring  ABORTING lasts under 36 cycles (1,024 in
-                                            simulation), not reached at depth 24
+AbortEnds                       order_ring  ABORTING lasts under 37 cycles (1,024 in
+                                            simulation), reached only by
+                                            ``order_ring_deep``
 ==============================  ==========  =================================================
 
 The payload and drain checks need the producer model, so they exist only in
 the harness. The unit tests bind the SVA form with the loose simulation
 bounds, because their partners stall for longer than the proof allows.
 
-==============  ================  ======  ==============================  ===============
-Proof file      Engine            Depth   Result                          Target
-==============  ================  ======  ==============================  ===============
-order_cpl       abc bmc3          13      PASS in 19 s                    ``formal-ci``
-order_ring      abc bmc3          24      PASS in 58 s                    ``formal-ci``
-order_pdr       abc pdr           none    TIMEOUT after 30 min per task   ``formal``
-==============  ================  ======  ==============================  ===============
+===============  ================  ======  ==============================  ===============
+Proof file       Engine            Depth   Result                          Target
+===============  ================  ======  ==============================  ===============
+order_cpl        abc bmc3          13      PASS in 19 s                    ``formal-ci``
+order_ring       smtbmc yices      20      RING_CI_RESULT                  ``formal-ci``
+order_ring_deep  smtbmc yices      50      not finished                    ``formal``
+order_pdr        abc pdr           none    RING_PDR_RESULT                 ``formal``
+===============  ================  ======  ==============================  ===============
 
 Times are wall-clock for ``make formal-ci`` on one core of the build
 machine. ``make ci`` runs ``make formal-ci``, which also holds the ring

@@ -381,13 +381,16 @@ module slx_ring
   );
 
   // FETCHED DESCRIPTORS
-  logic                                fetched_disp_valid;
-  slx_job_t                            fetched_disp_job;
-  logic                                fetched_err_valid;
-  slx_job_t                            fetched_err_job;
-  logic     [$clog2(FetchSlots+2)-1:0] fetched_count;
-  logic                                pop_to_disp;
-  logic                                pop_to_err;
+  logic                                 fetched_disp_valid;
+  slx_job_t                             fetched_disp_job;
+  logic                                 fetched_err_valid;
+  slx_job_t                             fetched_err_job;
+  logic      [$clog2(FetchSlots+2)-1:0] fetched_count;
+  logic                                 pop_to_disp;
+  logic                                 pop_to_err;
+  slx_desc_t                            arrive_desc;
+
+  assign arrive_desc = slx_desc_t'({rd_beat_i.data, assembly_q[2], assembly_q[1], assembly_q[0]});
 
   slx_ring_fetched #(
       .W      (W),
@@ -401,7 +404,7 @@ module slx_ring
       .push_sq_index_i(meta_head.sq_index),
       .push_seq_i(meta_head.seq),
       .push_read_error_i(read_error_q | rd_beat_i.error),
-      .push_desc_i(slx_desc_t'({rd_beat_i.data, assembly_q[2], assembly_q[1], assembly_q[0]})),
+      .push_desc_i(arrive_desc),
       .abort_i(abort_o),
       .disp_valid_o(fetched_disp_valid),
       .disp_job_o(fetched_disp_job),
