@@ -678,10 +678,10 @@ A fetched descriptor that fails a check, or whose context is aborting, goes
 to the record path without waiting for a core or for descriptors of other
 contexts fetched before it. It waits only for older descriptors of its own
 context, and the descriptors of an aborting context leave one after another.
-Every other descriptor is dispatched to the staging slot
-of a core. In each cycle the oldest such descriptor whose context has no
-older descriptor waiting is dispatched, to any core that has a free staging
-slot and whose halt bit is clear. A core with its halt bit set takes no new
+Every other descriptor is dispatched to the staging slot of a core. In each
+cycle the oldest such descriptor whose context has no older descriptor
+waiting is dispatched, to any core that has a free staging slot and whose
+halt bit is clear. A core with its halt bit set takes no new
 job, open or secret. Descriptors of one context leave in fetch order, and
 the records follow submission order as stated under Completion record.
 

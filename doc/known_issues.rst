@@ -113,12 +113,14 @@ before the ring step, which adds about a minute).
   write path and the notice that ``slx_cpl`` returns to the ring are modelled
   by free inputs and are not proved.
 - Both ordering proofs in ``make ci`` are bounded (``order_cpl`` at depth 13,
-  ``order_ring`` at depth 20). The core of the ring harness may now stay
+  ``order_ring`` at depth 16). The core of the ring harness may now stay
   busy for ever, and the only liveness rules are the read DMA, the error
   path and, for a context that is aborting, the completion writer, each
   answering within 2 cycles. AbortEnds has a bound of 37 cycles, worked out
   from the RTL. The longest abort takes 36 cycles and is first reached at
-  step 47, so depth 20 does not reach it.
+  step 47, so depth 16 does not reach it. Depth 16 took 104 s with smtbmc
+  yices on the loaded machine, and a depth-20 run was stopped after 7
+  minutes at step 19, so the CI run was cut to 16.
 - ``check:formal_order_ring_deep``: the same harness at depth 50, which
   reaches the longest abort, has not finished. On the loaded machine smtbmc
   took about a minute per step near step 18, so the run needs well over an

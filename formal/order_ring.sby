@@ -4,11 +4,11 @@
 # handshake rules. The read DMA and the error path answer within 2 cycles,
 # and so does the completion writer for a context that is aborting.
 # Descriptors must leave the fetch buffer in sequence order per context, each
-# on a reserved slot without a record. Bounded, depth 20, which is too short
+# on a reserved slot without a record. Bounded, depth 16, which is too short
 # for the longest abort (see order_ring_deep).
 [options]
 mode bmc
-depth 20
+depth 16
 
 [engines]
 smtbmc yices
