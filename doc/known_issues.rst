@@ -117,7 +117,7 @@ before the ring step, which adds about a minute).
   busy for ever, and the only liveness rules are the read DMA, the error
   path and, for a context that is aborting, the completion writer, each
   answering within 2 cycles. AbortEnds has a bound of 37 cycles, worked out
-  from the RTL. The longest abort takes 36 cycles and is first reached at
+  from the RTL. The longest abort takes 36 cycles and ends near
   step 47, so depth 16 does not reach it. Depth 16 took 104 s with smtbmc
   yices on the loaded machine, and a depth-20 run was stopped after 7
   minutes at step 19, so the CI run was cut to 16.

@@ -631,7 +631,7 @@ bounds, because their partners stall for longer than the proof allows.
 Proof file       Engine            Depth   Result                          Target
 ===============  ================  ======  ==============================  ===============
 order_cpl        abc bmc3          13      PASS in 19 s                    ``formal-ci``
-order_ring       smtbmc yices      20      RING_CI_RESULT                  ``formal-ci``
+order_ring       smtbmc yices      16      PASS in 104 s                   ``formal-ci``
 order_ring_deep  smtbmc yices      50      not finished                    ``formal``
 order_pdr        abc pdr           none    RING_PDR_RESULT                 ``formal``
 ===============  ================  ======  ==============================  ===============

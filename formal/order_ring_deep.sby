@@ -1,9 +1,9 @@
 # The order_ring harness at depth 50, deep enough for its longest abort.
 # That abort has both descriptors of the aborted context behind two of the
-# other context, picked two cycles apart from step 4, with all 16 beats still
-# to come at one every other cycle. The last beat comes 29 cycles after the
-# abort, the record path adds 8, and ABORTING lasts 36 cycles, under the
-# bound of 37. Depth 50 covers it from reset.
+# other context, picked two cycles apart from about step 4, with all 16
+# beats still to come at one every other cycle. The last beat comes 29
+# cycles after the abort, the record path adds 8, and ABORTING lasts 36
+# cycles, under the bound of 37. Depth 50 covers it from reset.
 [options]
 mode bmc
 depth 50
