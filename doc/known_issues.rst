@@ -139,15 +139,17 @@ before the ring step, which adds about a minute).
   test measures the abort bound. The ``unit_ring`` cases of the same names
   (without ``abort_key``) run the ring against a stand-in, where the aborts
   took 7 and 5 cycles.
-- ``check:formal_order_pdr``: both tasks timed out undecided, each after its
-  own 30 minutes on one core shared with other jobs. In the cpl task abc pdr
-  proved 3 of its 13 assertions and reached frame 16 on the rest. In the ring
-  task, with the 36-cycle bound and the core ready rule, it proved 5 of 21 and
-  reached frame 31. The sby timeout counts from the start of the whole file,
-  so with ``JOBS=1`` the ring task gets no time after the cpl task, and in
-  that run sby did not exit after its timeout until it was stopped by hand.
-  ``scripts/formal.sh`` now stops a file with a timeout option 5 minutes past
-  it.
+- ``check:formal_order_pdr``: both tasks time out undecided. The cpl task
+  ran 30 minutes on one shared core, proved 3 of its 13 assertions and
+  reached frame 16 on the rest. The ring task on the current ring, with the
+  core free to stay busy and the 37-cycle bound, was run alone for 45
+  minutes on one core of the loaded machine and stopped undecided, with 27
+  of its 56 assertions proved and frame 30 reached. Which of them were
+  proved was not recorded. The sby timeout counts from the start of the
+  whole file, so with ``JOBS=1`` the ring task gets no time after the cpl
+  task, and in an earlier run sby did not exit after its timeout until it
+  was stopped by hand. ``scripts/formal.sh`` now stops a file with a timeout
+  option 5 minutes past it.
 - The constant-time proof had not been run since the debug unit reached the
   core, and its file list lacked ``slx_dbg``, so it no longer elaborated.
   With the unit added and the debug request tied idle, the errors task

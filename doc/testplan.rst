@@ -633,7 +633,7 @@ Proof file       Engine            Depth   Result                          Targe
 order_cpl        abc bmc3          13      PASS in 19 s                    ``formal-ci``
 order_ring       smtbmc yices      16      PASS in 104 s                   ``formal-ci``
 order_ring_deep  smtbmc yices      50      not finished                    ``formal``
-order_pdr        abc pdr           none    RING_PDR_RESULT                 ``formal``
+order_pdr        abc pdr           none    TIMEOUT, see known issues       ``formal``
 ===============  ================  ======  ==============================  ===============
 
 Times are wall-clock for ``make formal-ci`` on one core of the build
