@@ -9,6 +9,9 @@ rtl/top/slx_dma_rd.sv
 rtl/top/slx_dma_wr.sv
 rtl/top/slx_dma.sv
 rtl/top/slx_stage_scan.sv
+rtl/top/slx_stage_intake.sv
+rtl/top/slx_stage_slots.sv
+rtl/top/slx_stage_store.sv
 rtl/top/slx_stage.sv
 rtl/top/slx_cpl_irq.sv
 rtl/top/slx_cpl_reorder.sv
