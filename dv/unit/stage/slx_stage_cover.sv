@@ -14,7 +14,11 @@ module slx_stage_cover
     input logic                      job_valid_o,
     input slx_staged_t               job_o,
     input logic                      job_take_i,
-    input logic                      release_i
+    input logic                      release_i,
+    input logic                      cancel_valid_o,
+    input logic                      cancel_ready_i,
+    input logic                      key_req_valid_o,
+    input logic                      key_grant_i
 );
 
   logic taken;
@@ -30,6 +34,7 @@ module slx_stage_cover
       bins zero_operand = {ST_ZERO_OPERAND};
       bins range_error = {ST_RANGE_ERROR};
       bins read_error = {ST_READ_ERROR};
+      bins key_error = {ST_KEY_ERROR};
     }
     opcode: coverpoint job_o.job.opcode iff (taken) {
       bins xgcd = {OP_XGCD};
@@ -60,6 +65,14 @@ module slx_stage_cover
       bins hit = {1'b1};
     }
     released: coverpoint release_i;
+    cancel: coverpoint {cancel_valid_o, cancel_ready_i} {
+      bins stalled = {2'b10};
+      bins taken = {2'b11};
+    }
+    key_request: coverpoint {key_req_valid_o, key_grant_i} {
+      bins waiting = {2'b10};
+      bins granted = {2'b11};
+    }
   endgroup
   // verilog_format: on
 
@@ -88,5 +101,9 @@ bind slx_stage slx_stage_cover #(
     .job_valid_o(job_valid_o),
     .job_o(job_o),
     .job_take_i(job_take_i),
-    .release_i(release_i)
+    .release_i(release_i),
+    .cancel_valid_o(cancel_valid_o),
+    .cancel_ready_i(cancel_ready_i),
+    .key_req_valid_o(key_req_valid_o),
+    .key_grant_i(key_grant_i)
 );

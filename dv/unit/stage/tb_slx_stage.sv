@@ -24,6 +24,8 @@ module tb_slx_stage
     JOB_STAGED,
     JOB_TAKEN,
     JOB_RELEASED,
+    JOB_DEAD,  // aborted before a take, cancel expected
+    JOB_CANCELLED,
     JOB_LOST  // cut by reset
   } job_state_e;
 
@@ -33,6 +35,15 @@ module tb_slx_stage
     CORE_BUSY,
     CORE_RELEASING
   } core_state_e;
+
+  // one granted key request and its words still to send
+  typedef struct {
+    int id;
+    bit slot;
+    int sent;
+    int total;
+    int fail_at;  // word index that fails instead, or -1
+  } key_entry_t;
 
   typedef struct {
     int id;
@@ -69,6 +80,41 @@ module tb_slx_stage
   logic [63:0] word_b;
   logic word_last;
   logic release_job;
+  logic take_q;
+  logic start_q;
+  logic start_joined_q;  // the start goes with a take
+  logic cancel_valid;
+  slx_job_t cancel_job;
+  logic cancel_ready;
+  logic key_req_valid;
+  logic key_req_slot;
+  logic [CtxBits-1:0] key_req_ctx;
+  logic [31:0] key_req_handle;
+  logic [KeyWordsBits-1:0] key_req_words;
+  logic key_grant;
+  logic grant_enable;
+  logic [KeyIdBits-1:0] grant_id;
+  logic key_word_valid;
+  logic key_word_ready;
+  logic word_offer;  // key stand-in presents a word
+  logic word_slot;
+  logic word_operand;
+  logic [KeyWordsBits-1:0] word_index;
+  logic [63:0] word_data;
+  logic word_final;
+  logic [1:0] fail_offer;
+  logic [1:0] key_fail;
+  int word_ctx;
+  int fail_ctx;
+
+  // The core takes in the cycle it sees the offer, and an abort can withdraw it.
+  assign job_take = take_q && job_valid;
+  assign word_start = start_q && (!start_joined_q || job_valid);
+
+  // slx_key drops words and failures of a request in the cycle its context aborts
+  assign key_grant = key_req_valid && grant_enable;
+  assign key_word_valid = word_offer && !abort[word_ctx];
+  assign key_fail = fail_offer & {2{!abort[fail_ctx]}};
 
   slx_stage #(
       .W(W),
@@ -83,24 +129,24 @@ module tb_slx_stage
       .disp_job_i(disp_job),
       .disp_ready_o(disp_ready),
       .abort_i(abort),
-      .cancel_valid_o(),
-      .cancel_job_o(),
-      .cancel_ready_i(1'b1),
-      .key_req_valid_o(),
-      .key_req_slot_o(),
-      .key_req_ctx_o(),
-      .key_req_handle_o(),
-      .key_req_words_o(),
-      .key_grant_i(1'b0),
-      .key_grant_id_i('0),
-      .key_word_valid_i(1'b0),
-      .key_word_ready_o(),
-      .key_word_slot_i(1'b0),
-      .key_word_operand_i(1'b0),
-      .key_word_index_i('0),
-      .key_word_data_i('0),
-      .key_word_last_i(1'b0),
-      .key_fail_i('0),
+      .cancel_valid_o(cancel_valid),
+      .cancel_job_o(cancel_job),
+      .cancel_ready_i(cancel_ready),
+      .key_req_valid_o(key_req_valid),
+      .key_req_slot_o(key_req_slot),
+      .key_req_ctx_o(key_req_ctx),
+      .key_req_handle_o(key_req_handle),
+      .key_req_words_o(key_req_words),
+      .key_grant_i(key_grant),
+      .key_grant_id_i(grant_id),
+      .key_word_valid_i(key_word_valid),
+      .key_word_ready_o(key_word_ready),
+      .key_word_slot_i(word_slot),
+      .key_word_operand_i(word_operand),
+      .key_word_index_i(word_index),
+      .key_word_data_i(word_data),
+      .key_word_last_i(word_final),
+      .key_fail_i(key_fail),
       .rd_req_valid_o(rd_req_valid),
       .rd_req_o(rd_req),
       .rd_req_ready_i(rd_req_ready),
@@ -170,6 +216,8 @@ module tb_slx_stage
   image_t job_b[MaxJobs];
   bit job_aborted[MaxJobs];
   bit job_read_error[MaxJobs];
+  bit job_key_error[MaxJobs];
+  bit job_granted[MaxJobs];
   slx_status_e expect_status[MaxJobs];
   int expect_power[MaxJobs];
   bit expect_swap[MaxJobs];
@@ -181,6 +229,7 @@ module tb_slx_stage
 
   int kind_count[8];
   int status_count[256];
+  int secret_jobs = 0;
   int swaps = 0;
   int big_powers = 0;
 
@@ -196,6 +245,7 @@ module tb_slx_stage
     int tz_b;
     int pick_width;
     int pick_zero;
+    bit secret;
     slx_job_t token;
 
     pick_width = $urandom_range(5);
@@ -259,11 +309,21 @@ module tb_slx_stage
     endcase
     kind_count[kind]++;
 
+    // key words carry whole 64-bit words only
+    secret = ($urandom_range(3) == 0);
+    if (secret) begin
+      a &= ~({ImageBits{1'b1}} << (64 * words_of(w)));
+      b &= ~({ImageBits{1'b1}} << (64 * words_of(w)));
+      secret_jobs++;
+    end
+
     job_width[id] = w;
     job_a[id] = a;
     job_b[id] = b;
     job_aborted[id] = 1'b0;
     job_read_error[id] = 1'b0;
+    job_key_error[id] = 1'b0;
+    job_granted[id] = 1'b0;
 
     // expected staging
     above = {ImageBits{1'b1}} << w;
@@ -297,10 +357,12 @@ module tb_slx_stage
     token.seq = IndexBits'($urandom);
     token.opcode = ($urandom_range(1) == 0) ? OP_XGCD : OP_INV;
     token.ct = 1'($urandom);
-    token.secret = 1'b0;
+    token.secret = secret;
     token.irq = 1'($urandom);
     token.width = WidthBits'(w);
-    token.key_handle = $urandom;
+    token.key_handle = secret ? 32'(id) : $urandom;
+    token.key_valid = 1'b0;
+    token.key_id = '0;
     token.tag = 64'(id);
     token.a_addr = {20'($urandom), 32'(id), 12'h000};
     token.b_addr = {20'($urandom), 32'(id), 12'h800};
@@ -312,6 +374,7 @@ module tb_slx_stage
 
   function automatic slx_status_e final_status(input int id);
     if (job_aborted[id]) return ST_ABORTED;
+    if (job_key_error[id]) return ST_KEY_ERROR;
     if (job_read_error[id]) return ST_READ_ERROR;
     return expect_status[id];
   endfunction
@@ -341,6 +404,22 @@ module tb_slx_stage
   int abort_left[NumCtx];
   int aborted_jobs = 0;
 
+  int cancel_expect[$];
+  int cancels = 0;
+  int secret_cancels = 0;
+  int cancel_stalls = 0;
+  int zero_checks = 0;
+  int dead_zero_checks = 0;
+  int reused_slots = 0;
+  int prev_state[2];
+  bit prev_dead[2];
+  bit slot_was_dead[2];
+
+  key_entry_t key_open[$];
+  int key_grants = 0;
+  int key_words = 0;
+  int key_fails = 0;
+
   core_state_e core_state;
   int core_job;
   int core_wait;
@@ -367,24 +446,57 @@ module tb_slx_stage
 
   function automatic bit sweep_clean();
     for (int i = 0; i < BeatsMax; i++) begin
-      if (dut.gen_slot[0].gen_operand[0].gen_half[0].u_bank.storage_q[i] != '0) return 1'b0;
-      if (dut.gen_slot[0].gen_operand[0].gen_half[1].u_bank.storage_q[i] != '0) return 1'b0;
-      if (dut.gen_slot[0].gen_operand[1].gen_half[0].u_bank.storage_q[i] != '0) return 1'b0;
-      if (dut.gen_slot[0].gen_operand[1].gen_half[1].u_bank.storage_q[i] != '0) return 1'b0;
-      if (dut.gen_slot[1].gen_operand[0].gen_half[0].u_bank.storage_q[i] != '0) return 1'b0;
-      if (dut.gen_slot[1].gen_operand[0].gen_half[1].u_bank.storage_q[i] != '0) return 1'b0;
-      if (dut.gen_slot[1].gen_operand[1].gen_half[0].u_bank.storage_q[i] != '0) return 1'b0;
-      if (dut.gen_slot[1].gen_operand[1].gen_half[1].u_bank.storage_q[i] != '0) return 1'b0;
+      if (dut.u_store.gen_slot[0].gen_operand[0].gen_half[0].u_bank.storage_q[i] != '0) return 1'b0;
+      if (dut.u_store.gen_slot[0].gen_operand[0].gen_half[1].u_bank.storage_q[i] != '0) return 1'b0;
+      if (dut.u_store.gen_slot[0].gen_operand[1].gen_half[0].u_bank.storage_q[i] != '0) return 1'b0;
+      if (dut.u_store.gen_slot[0].gen_operand[1].gen_half[1].u_bank.storage_q[i] != '0) return 1'b0;
+      if (dut.u_store.gen_slot[1].gen_operand[0].gen_half[0].u_bank.storage_q[i] != '0) return 1'b0;
+      if (dut.u_store.gen_slot[1].gen_operand[0].gen_half[1].u_bank.storage_q[i] != '0) return 1'b0;
+      if (dut.u_store.gen_slot[1].gen_operand[1].gen_half[0].u_bank.storage_q[i] != '0) return 1'b0;
+      if (dut.u_store.gen_slot[1].gen_operand[1].gen_half[1].u_bank.storage_q[i] != '0) return 1'b0;
     end
-    if (dut.gen_slot[0].gen_operand[0].gen_half[0].u_bank.read_data_o != '0) return 1'b0;
-    if (dut.gen_slot[0].gen_operand[0].gen_half[1].u_bank.read_data_o != '0) return 1'b0;
-    if (dut.gen_slot[0].gen_operand[1].gen_half[0].u_bank.read_data_o != '0) return 1'b0;
-    if (dut.gen_slot[0].gen_operand[1].gen_half[1].u_bank.read_data_o != '0) return 1'b0;
-    if (dut.gen_slot[1].gen_operand[0].gen_half[0].u_bank.read_data_o != '0) return 1'b0;
-    if (dut.gen_slot[1].gen_operand[0].gen_half[1].u_bank.read_data_o != '0) return 1'b0;
-    if (dut.gen_slot[1].gen_operand[1].gen_half[0].u_bank.read_data_o != '0) return 1'b0;
-    if (dut.gen_slot[1].gen_operand[1].gen_half[1].u_bank.read_data_o != '0) return 1'b0;
+    if (dut.u_store.gen_slot[0].gen_operand[0].gen_half[0].u_bank.read_data_o != '0) return 1'b0;
+    if (dut.u_store.gen_slot[0].gen_operand[0].gen_half[1].u_bank.read_data_o != '0) return 1'b0;
+    if (dut.u_store.gen_slot[0].gen_operand[1].gen_half[0].u_bank.read_data_o != '0) return 1'b0;
+    if (dut.u_store.gen_slot[0].gen_operand[1].gen_half[1].u_bank.read_data_o != '0) return 1'b0;
+    if (dut.u_store.gen_slot[1].gen_operand[0].gen_half[0].u_bank.read_data_o != '0) return 1'b0;
+    if (dut.u_store.gen_slot[1].gen_operand[0].gen_half[1].u_bank.read_data_o != '0) return 1'b0;
+    if (dut.u_store.gen_slot[1].gen_operand[1].gen_half[0].u_bank.read_data_o != '0) return 1'b0;
+    if (dut.u_store.gen_slot[1].gen_operand[1].gen_half[1].u_bank.read_data_o != '0) return 1'b0;
     return (word_a == '0) && (word_b == '0);
+  endfunction
+
+  // banks, read registers and statistics of one slot
+  function automatic bit slot_clean(input int s);
+    for (int i = 0; i < BeatsMax; i++) begin
+      if (s == 0) begin
+        if (dut.u_store.gen_slot[0].gen_operand[0].gen_half[0].u_bank.storage_q[i] != '0) return 0;
+        if (dut.u_store.gen_slot[0].gen_operand[0].gen_half[1].u_bank.storage_q[i] != '0) return 0;
+        if (dut.u_store.gen_slot[0].gen_operand[1].gen_half[0].u_bank.storage_q[i] != '0) return 0;
+        if (dut.u_store.gen_slot[0].gen_operand[1].gen_half[1].u_bank.storage_q[i] != '0) return 0;
+      end else begin
+        if (dut.u_store.gen_slot[1].gen_operand[0].gen_half[0].u_bank.storage_q[i] != '0) return 0;
+        if (dut.u_store.gen_slot[1].gen_operand[0].gen_half[1].u_bank.storage_q[i] != '0) return 0;
+        if (dut.u_store.gen_slot[1].gen_operand[1].gen_half[0].u_bank.storage_q[i] != '0) return 0;
+        if (dut.u_store.gen_slot[1].gen_operand[1].gen_half[1].u_bank.storage_q[i] != '0) return 0;
+      end
+    end
+    if (s == 0) begin
+      if (dut.u_store.gen_slot[0].gen_operand[0].gen_half[0].u_bank.read_data_o != '0) return 0;
+      if (dut.u_store.gen_slot[0].gen_operand[0].gen_half[1].u_bank.read_data_o != '0) return 0;
+      if (dut.u_store.gen_slot[0].gen_operand[1].gen_half[0].u_bank.read_data_o != '0) return 0;
+      if (dut.u_store.gen_slot[0].gen_operand[1].gen_half[1].u_bank.read_data_o != '0) return 0;
+    end else begin
+      if (dut.u_store.gen_slot[1].gen_operand[0].gen_half[0].u_bank.read_data_o != '0) return 0;
+      if (dut.u_store.gen_slot[1].gen_operand[0].gen_half[1].u_bank.read_data_o != '0) return 0;
+      if (dut.u_store.gen_slot[1].gen_operand[1].gen_half[0].u_bank.read_data_o != '0) return 0;
+      if (dut.u_store.gen_slot[1].gen_operand[1].gen_half[1].u_bank.read_data_o != '0) return 0;
+    end
+    for (int op = 0; op < 2; op++) begin
+      if (dut.u_slots.low_q[s][op] != '0 || dut.u_slots.high_q[s][op] != '0) return 0;
+    end
+    return dut.u_slots.power_q[s] == '0 && !dut.u_slots.swap_q[s] &&
+        dut.u_slots.bitlen_a_q[s] == '0 && dut.u_slots.bitlen_b_q[s] == '0;
   endfunction
 
   function automatic void check_offer(input int id);
@@ -448,12 +560,23 @@ module tb_slx_stage
       reset_window_ok = 1'b1;
       clear_done_seen = 1'b0;
       for (int i = 0; i < jobs_made; i++) begin
-        if (job_state[i] inside {JOB_STAGED, JOB_TAKEN}) begin
+        if (job_state[i] inside {JOB_STAGED, JOB_TAKEN, JOB_DEAD}) begin
           job_state[i] = JOB_LOST;
           lost++;
         end
       end
       staged_order.delete();
+      cancel_expect.delete();
+      key_open.delete();
+      for (int s = 0; s < 2; s++) begin
+        prev_state[s] = 0;
+        prev_dead[s] = 1'b0;
+        slot_was_dead[s] = 1'b0;
+      end
+      cancel_ready <= 1'b0;
+      grant_enable <= 1'b0;
+      word_offer   <= 1'b0;
+      fail_offer   <= '0;
       reads.delete();
       for (int t = 0; t < 4; t++) tag_busy[t] = 1'b0;
       last_ready_at = 0;
@@ -464,8 +587,9 @@ module tb_slx_stage
       abort <= '0;
       rd_req_ready <= 1'b0;
       rd_beat_valid <= 1'b0;
-      job_take <= 1'b0;
-      word_start <= 1'b0;
+      take_q <= 1'b0;
+      start_joined_q <= 1'b0;
+      start_q <= 1'b0;
       release_job <= 1'b0;
 
       // a job waits at the dispatch port through reset
@@ -499,6 +623,87 @@ module tb_slx_stage
       start_seen = word_start;
       disp_seen = disp_valid && disp_ready;
       request_seen = rd_req_valid && rd_req_ready;
+
+      // slot clearing, seen through the hierarchy
+      for (int s = 0; s < 2; s++) begin
+        int state;
+        bit dead;
+        state = int'(dut.u_slots.slot_state_q[s]);
+        dead  = dut.u_slots.dead_q[s];
+        if (prev_state[s] == 6 && state != 6) begin
+          check(slot_clean(s), $sformatf("slot %0d not clear after its zeroization", s));
+          zero_checks++;
+          if (prev_dead[s]) dead_zero_checks++;
+        end
+        if (dead) slot_was_dead[s] = 1'b1;
+        prev_state[s] = state;
+        prev_dead[s]  = dead;
+      end
+      if (disp_seen && slot_was_dead[dut.u_slots.disp_slot]) begin
+        reused_slots++;
+        slot_was_dead[dut.u_slots.disp_slot] = 1'b0;
+      end
+
+      // cancels come once per aborted staged job, in the order of the aborts
+      if (cancel_valid && cancel_ready) begin
+        slx_job_t expect_job;
+        id = int'(cancel_job.tag);
+        check(cancel_expect.size() != 0 && cancel_expect[0] == id, $sformatf(
+              "cancel of job %0d not expected", id));
+        if (cancel_expect.size() != 0 && cancel_expect[0] == id) begin
+          void'(cancel_expect.pop_front());
+          expect_job = job_token[id];
+          expect_job.status = ST_ABORTED;
+          check(cancel_job == expect_job, $sformatf("cancel of job %0d carries other fields", id));
+          job_state[id] = JOB_CANCELLED;
+          cancels++;
+          if (job_token[id].secret) secret_cancels++;
+        end
+      end
+      if (cancel_valid && !cancel_ready) cancel_stalls++;
+
+      // an offered job is staged and not aborted
+      if (job_valid) begin
+        id = int'(job.job.tag);
+        check(id < jobs_made && job_state[id] == JOB_STAGED, $sformatf(
+              "job %0d offered in state %s", id, job_state[id].name()));
+      end
+
+      // key requests and grants
+      if (key_req_valid) begin
+        id = int'(key_req_handle);
+        check(
+            id < jobs_made && job_state[id] == JOB_STAGED && job_token[id].secret &&
+                  !job_granted[id] && !abort[key_req_ctx] &&
+                  key_req_ctx == job_token[id].ctx &&
+                  int'(key_req_words) == words_of(
+            job_width[id]), $sformatf("key request for job %0d", id));
+        if (key_grant && id < jobs_made) begin
+          key_entry_t entry;
+          job_granted[id] = 1'b1;
+          job_token[id].key_valid = 1'b1;
+          job_token[id].key_id = grant_id;
+          entry.id = id;
+          entry.slot = key_req_slot;
+          entry.sent = 0;
+          entry.total = 2 * words_of(job_width[id]);
+          entry.fail_at = ($urandom_range(19) == 0) ? $urandom_range(entry.total - 1) : -1;
+          key_open.push_back(entry);
+          key_grants++;
+        end
+      end
+
+      // key words and failures
+      if (key_word_valid && key_word_ready) begin
+        key_words++;
+        key_open[0].sent++;
+        if (key_open[0].sent == key_open[0].total) void'(key_open.pop_front());
+      end
+      if (|key_fail) begin
+        job_key_error[key_open[0].id] = 1'b1;
+        key_fails++;
+        void'(key_open.pop_front());
+      end
 
       // core: release before take, because both may come in one cycle
       if (release_seen) begin
@@ -561,12 +766,28 @@ module tb_slx_stage
         stream_good = 1'b1;
       end
 
-      // abort marks every staged job of the context that was not taken at this edge
-      foreach (staged_order[i]) begin
-        if (abort[int'(job_token[staged_order[i]].ctx)] && !job_aborted[staged_order[i]]) begin
-          job_aborted[staged_order[i]] = 1'b1;
-          aborted_jobs++;
+      // abort kills every staged job of the context that was not taken at this edge
+      begin
+        int keep[$];
+        key_entry_t open_keep[$];
+        keep.delete();
+        open_keep.delete();
+        foreach (staged_order[i]) begin
+          id = staged_order[i];
+          if (abort[int'(job_token[id].ctx)]) begin
+            job_aborted[id] = 1'b1;
+            job_state[id]   = JOB_DEAD;
+            cancel_expect.push_back(id);
+            aborted_jobs++;
+          end else begin
+            keep.push_back(id);
+          end
         end
+        staged_order = keep;
+        foreach (key_open[i]) begin
+          if (!job_aborted[key_open[i].id]) open_keep.push_back(key_open[i]);
+        end
+        key_open = open_keep;
       end
 
       // dispatch
@@ -638,6 +859,39 @@ module tb_slx_stage
         foreign_beats++;
       end
 
+      // ring stand-in for cancels, with stalls of up to 40 cycles
+      if ($urandom_range(99) < 3) cancel_ready <= 1'b0;
+      else if (!cancel_ready && $urandom_range(19) == 0) cancel_ready <= 1'b1;
+      else if (cancel_ready) cancel_ready <= ($urandom_range(99) < 80);
+
+      // key stand-in: grants at random, then the words of the oldest open request
+      grant_enable <= ($urandom_range(1) == 0);
+      grant_id <= KeyIdBits'($urandom);
+      word_offer <= 1'b0;
+      fail_offer <= '0;
+      if (key_open.size() != 0 && $urandom_range(99) < 70) begin
+        key_entry_t entry;
+        int words;
+        int image_word;
+        image_t image;
+        entry = key_open[0];
+        words = words_of(job_width[entry.id]);
+        word_ctx <= int'(job_token[entry.id].ctx);
+        fail_ctx <= int'(job_token[entry.id].ctx);
+        if (entry.sent == entry.fail_at) begin
+          fail_offer[entry.slot] <= 1'b1;
+        end else begin
+          image = (entry.sent >= words) ? job_b[entry.id] : job_a[entry.id];
+          image_word = (entry.sent >= words) ? entry.sent - words : entry.sent;
+          word_offer <= 1'b1;
+          word_slot <= entry.slot;
+          word_operand <= (entry.sent >= words);
+          word_index <= KeyWordsBits'(image_word);
+          word_data <= image[64*image_word+:64];
+          word_final <= (image_word == words - 1);
+        end
+      end
+
       // ring stand-in: a new job at once after reset, then with random gaps
       if (disp_seen || !disp_valid) begin
         disp_valid <= 1'b0;
@@ -658,50 +912,54 @@ module tb_slx_stage
       end
 
       // core stand-in
-      job_take <= 1'b0;
-      word_start <= 1'b0;
+      take_q <= 1'b0;
+      start_q <= 1'b0;
+      start_joined_q <= 1'b0;
       release_job <= 1'b0;
       case (core_state)
         CORE_IDLE: begin
           if (job_valid && !take_seen && $urandom_range(2) == 0) begin
-            job_take <= 1'b1;
+            take_q <= 1'b1;
             core_state = CORE_TAKING;
             if ($urandom_range(4) == 0) begin
-              word_start <= 1'b1;
-              start_with_take++;
+              start_q <= 1'b1;
+              start_joined_q <= 1'b1;
             end
           end
         end
         CORE_TAKING: begin
           if (take_seen) begin
             core_state = CORE_BUSY;
-            if (start_seen) core_streams_left = (core_streams_left > 0) ? core_streams_left - 1 : 0;
+            if (start_seen) begin
+              core_streams_left = (core_streams_left > 0) ? core_streams_left - 1 : 0;
+              start_with_take++;
+            end
+          end else begin
+            core_state = CORE_IDLE;
           end
         end
         CORE_BUSY: begin
           if (stream_on) begin
             if (stream_pos > 0 && $urandom_range(199) == 0) begin
-              word_start <= 1'b1;
+              start_q <= 1'b1;
               restarts++;
             end
           end else if (core_wait > 0) begin
             core_wait--;
           end else if (core_streams_left > 0) begin
-            word_start <= 1'b1;
+            start_q <= 1'b1;
             core_streams_left--;
             core_wait = $urandom_range(4);
           end else begin
             release_job <= 1'b1;
             core_state = CORE_RELEASING;
-            if (job_valid && $urandom_range(2) == 0) begin
-              job_take <= 1'b1;
-              same_cycle_takes++;
-            end
+            if (job_valid && $urandom_range(2) == 0) take_q <= 1'b1;
           end
         end
         default: begin  // CORE_RELEASING
           if (take_seen) begin
             core_state = CORE_BUSY;
+            same_cycle_takes++;
           end else begin
             core_state = CORE_IDLE;
           end
@@ -729,7 +987,7 @@ module tb_slx_stage
     while (idle < 100 && cycle < TimeoutCycles) begin
       @(posedge clk);
       if (jobs_made == Jobs && !disp_valid && staged_order.size() == 0 && core_job < 0 &&
-          reads.size() == 0) begin
+          reads.size() == 0 && cancel_expect.size() == 0) begin
         idle++;
       end else begin
         idle = 0;
@@ -737,29 +995,35 @@ module tb_slx_stage
     end
     check(cycle < TimeoutCycles, "timeout");
     check(
-        disp_ready && !job_valid && !rd_req_valid && int'(dut.slot_state_q[0]) == 0 &&
-          int'(dut.slot_state_q[1]) == 0,
+        disp_ready && !job_valid && !rd_req_valid && int'(dut.u_slots.slot_state_q[0]) == 0 &&
+          int'(dut.u_slots.slot_state_q[1]) == 0 && !cancel_valid,
         "slots not free at the end");
     begin
       bit all_done;
       all_done = 1'b1;
       for (int i = 0; i < jobs_made; i++) begin
-        all_done &= job_state[i] inside {JOB_RELEASED, JOB_LOST};
+        all_done &= job_state[i] inside {JOB_RELEASED, JOB_CANCELLED, JOB_LOST};
       end
-      check(all_done && jobs_made == Jobs, "every job released or cut by reset");
+      check(all_done && jobs_made == Jobs, "every job released, cancelled or cut by reset");
     end
     check(
         swaps > 0 && (W <= 64 || big_powers > 0) && aborted_jobs > 0 && error_beats > 0 &&
           status_count[ST_RANGE_ERROR] > 0 && status_count[ST_ZERO_OPERAND] > 0 &&
-          status_count[ST_READ_ERROR] > 0 && status_count[ST_ABORTED] > 0 &&
-          same_cycle_takes > 0 && start_with_take > 0 && drains_seen > 0,
+          status_count[ST_READ_ERROR] > 0 && status_count[ST_KEY_ERROR] > 0 &&
+          cancels > 0 && secret_cancels > 0 && cancel_stalls > 0 && dead_zero_checks > 0 &&
+          reused_slots > 0 && same_cycle_takes > 0 && start_with_take > 0 && drains_seen > 0,
         "coverage of the test mix");
 
     $display("W %0d: %0d jobs made, %0d dispatched, %0d taken, %0d released, %0d lost to reset", W,
              jobs_made, dispatched, taken_count, released, lost);
-    $display("statuses: DONE %0d, RANGE %0d, ZERO %0d, READ_ERROR %0d, ABORTED %0d",
+    $display("statuses: DONE %0d, RANGE %0d, ZERO %0d, READ_ERROR %0d, KEY_ERROR %0d",
              status_count[ST_DONE], status_count[ST_RANGE_ERROR], status_count[ST_ZERO_OPERAND],
-             status_count[ST_READ_ERROR], status_count[ST_ABORTED]);
+             status_count[ST_READ_ERROR], status_count[ST_KEY_ERROR]);
+    $display("%0d aborted, %0d cancels (%0d secret), %0d stalled cycles, %0d slots reused",
+             aborted_jobs, cancels, secret_cancels, cancel_stalls, reused_slots);
+    $display("%0d secret jobs, %0d grants, %0d key words, %0d key failures", secret_jobs,
+             key_grants, key_words, key_fails);
+    $display("%0d zeroizations checked, %0d of them after a cancel", zero_checks, dead_zero_checks);
     $display("%0d swaps, %0d powers of 64 or more, %0d streams, %0d restarts, %0d drains", swaps,
              big_powers, streams_checked, restarts, drains_seen);
     $display(
