@@ -243,10 +243,10 @@ module slx_stage_slots
   assign rd_req_o = rd_req_q;
 
   // KEY REQUEST
-  // The request is registered from the next slot state, so a slot asks one
-  // cycle after its dispatch and stops asking in the cycle after its grant.
-  // The valid alone is masked by the abort of its own context, because
-  // slx_key never issues an ID to an aborting context.
+  // The request is registered from the next slot state, so a slot asks from
+  // the second cycle after its dispatch and stops in the cycle after its
+  // grant. Only the valid is masked by the abort of its own context, because
+  // slx_key must never grant an ID to an aborting context.
   logic [Slots-1:0] wants_key;
   logic key_pick;
   logic key_req_valid_q;
@@ -290,8 +290,8 @@ module slx_stage_slots
   assign key_grant = key_grant_i && key_req_valid_o;
 
   // CANCEL
-  // Cancels leave in dispatch order from a registered choice, which holds
-  // while the ring is not ready.
+  // Cancels leave in the order of the aborts, the older slot first when both
+  // die together. The choice is registered and holds until the ring is ready.
   logic cancel_accept;
   logic cancel_pick;
   logic cancel_valid_q;

@@ -410,6 +410,7 @@ module tb_slx_stage
   int cancel_stalls = 0;
   int zero_checks = 0;
   int dead_zero_checks = 0;
+  int dead_frees = 0;
   int reused_slots = 0;
   int prev_state[2];
   bit prev_dead[2];
@@ -634,6 +635,10 @@ module tb_slx_stage
           check(slot_clean(s), $sformatf("slot %0d not clear after its zeroization", s));
           zero_checks++;
           if (prev_dead[s]) dead_zero_checks++;
+        end
+        if (prev_dead[s] && !dead && dut.u_slots.slot_job_q[s].secret) begin
+          check(slot_clean(s), $sformatf("dead secret slot %0d freed before it was cleared", s));
+          dead_frees++;
         end
         if (dead) slot_was_dead[s] = 1'b1;
         prev_state[s] = state;
@@ -1011,7 +1016,8 @@ module tb_slx_stage
           status_count[ST_RANGE_ERROR] > 0 && status_count[ST_ZERO_OPERAND] > 0 &&
           status_count[ST_READ_ERROR] > 0 && status_count[ST_KEY_ERROR] > 0 &&
           cancels > 0 && secret_cancels > 0 && cancel_stalls > 0 && dead_zero_checks > 0 &&
-          reused_slots > 0 && same_cycle_takes > 0 && start_with_take > 0 && drains_seen > 0,
+          dead_frees > 0 && reused_slots > 0 && same_cycle_takes > 0 && start_with_take > 0 &&
+          drains_seen > 0,
         "coverage of the test mix");
 
     $display("W %0d: %0d jobs made, %0d dispatched, %0d taken, %0d released, %0d lost to reset", W,
@@ -1023,7 +1029,8 @@ module tb_slx_stage
              aborted_jobs, cancels, secret_cancels, cancel_stalls, reused_slots);
     $display("%0d secret jobs, %0d grants, %0d key words, %0d key failures", secret_jobs,
              key_grants, key_words, key_fails);
-    $display("%0d zeroizations checked, %0d of them after a cancel", zero_checks, dead_zero_checks);
+    $display("%0d zeroizations checked, %0d after a cancel, %0d dead secret slots freed",
+             zero_checks, dead_zero_checks, dead_frees);
     $display("%0d swaps, %0d powers of 64 or more, %0d streams, %0d restarts, %0d drains", swaps,
              big_powers, streams_checked, restarts, drains_seen);
     $display(
