@@ -57,7 +57,7 @@ fold and are not covered by the residue check.
 Failing checks
 --------------
 
-No check of ``make ci`` is known to fail. The mutant rows m01, m06 and m22
+The checks named below fail. The mutant rows m01, m06 and m22
 pass on the equivalence proofs named in the proof column of the mutant
 table, and m04 on its waiver.
 
@@ -69,6 +69,20 @@ table, and m04 on its waiver.
   induction of eqy assumes that matched signals are always equal, and the
   registers that differ in these rows are equal only in some states.
 - m04 remains waived on reasoning alone, with no proof.
+- ``check:top_abort_c2_w64`` and ``check:top_key_abort_c2_w64``: an untaken
+  job of an aborting context now leaves ``slx_stage`` through its cancel
+  port, but ``slx_ring`` does not accept cancels yet (``cancel_ready_o`` is
+  tied low). The job stays in its dead slot, no record is written, and the
+  abort does not end. Only the two-core W = 64 build was run. Every other
+  build that runs these tests is expected to fail the same way.
+- A cancelled secret job whose key request was accepted gets no result
+  packet, and its ID is never freed, because the error path of ``slx_cpl``
+  sends nothing to the key port. Repeated aborts of secret jobs would use up
+  the IDs and stop every later secret job. ``slx_cpl`` must send the
+  status-only packet of the specification for an error-path job that has
+  ``key_valid`` set. In a trial build in which ``slx_ring`` accepts cancels
+  into its error path, ``key_abort`` fails on this at two cores and W = 64,
+  with four request IDs left without a packet, while ``abort`` passes.
 
 Proofs not closed
 -----------------
@@ -376,8 +390,10 @@ fail or have not run:
   +5.2 ps). The unit is 13,809 cells with 2,975 hold buffers (17,940
   instances). The first pass of detailed routing left 4,533 violations after
   23 minutes, and the run was stopped for time in the first repair pass at
-  3,409. The unit needs an RTL change, for example a registered key
-  request.
+  3,409. The key request is now loaded into flops from the next slot
+  state, and only ``key_req_valid_o`` still sees ``abort_i``, through the
+  select of the registered context and one AND gate. The layout has not
+  been rerun on that RTL.
 - ``check:pnr_slx_cpa``: detailed routing did not finish. After global
   routing the setup slack at WC was +151.8 ps and the hold slack +5.1 ps,
   with 15,695 cells and 658 hold buffers (17,241 instances). The first pass

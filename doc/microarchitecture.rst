@@ -189,6 +189,10 @@ slx_stage
    input  slx_job_t                    disp_job_i,
    output logic                        disp_ready_o,     // a slot is free
    input  logic            [NX-1:0]    abort_i,
+   // untaken jobs of an aborting context, to slx_ring
+   output logic                        cancel_valid_o,   // flop
+   output slx_job_t                    cancel_job_o,     // status ABORTED
+   input  logic                        cancel_ready_i,
    // key requests and operand words from slx_key
    output logic                        key_req_valid_o,  // a secret slot needs an ID
    output logic                        key_req_slot_o,
@@ -222,22 +226,33 @@ slx_stage
    output logic                        word_last_o,
    input  logic                        release_i         // frees the taken slot
 
+The stage has two slots, and it is built from three units:
+
+- ``slx_stage_slots`` holds the slot states, the job tokens, the operand
+  statistics, the read and key requests and the cancel register.
+- ``slx_stage_intake`` holds the intake register for read beats and key
+  words, and the bit scan (``slx_stage_scan``) one cycle behind it.
+- ``slx_stage_store`` holds the four banks of each slot, the post-reset
+  sweep and the word stream with its funnel shift.
+
 A staged job is offered once both operands have arrived, or at once when a
-read error, an abort or a key error ends it (``op_status`` then says so). On
-``word_start_i`` the slot streams ``slx_operand_words(w)`` words on
-consecutive cycles, after a latency of at most four cycles. Word ``i`` holds
-bits ``64*i`` to ``64*i + 63`` of ``a0`` and ``b0`` after the strip and the
-swap. A stream may be restarted for a rerun. An abort of the job's context
-turns a staged job into ``op_status = ST_ABORTED``. Read beats that arrive
-for an aborted or failed slot are dropped, and the slot is released only
-after its last beat.
+read error or a key error ends it (``op_status`` then says so). Slots are
+offered in dispatch order. On ``word_start_i`` the slot streams
+``slx_operand_words(w)`` words on consecutive cycles, after a latency of at
+most four cycles. Word ``i`` holds bits ``64*i`` to ``64*i + 63`` of ``a0``
+and ``b0`` after the strip and the swap. A stream may be restarted for a
+rerun.
 
 A secret job makes no operand read. Its slot asks ``slx_key`` for an ID and
 then takes key words, which enter through the same intake register as read
 beats. A read beat has no ready, so it wins that register and the key word
 waits a cycle. A key word fills one 64-bit half of a beat row, and the final
 word of an operand with an odd word count also clears the upper half, which
-the funnel shift reads.
+the funnel shift reads. The request register is loaded from the next slot
+state, so a slot asks from the second cycle after its dispatch and stops in
+the cycle after its grant. Only ``key_req_valid_o`` sees ``abort_i``: it is
+masked by the abort of the registered context, so ``slx_key`` never grants
+an ID to an aborting context. The fields do not depend on ``abort_i``.
 
 Each slot has its own four banks. When the core releases a secret slot, the
 slot clears one row of every bank per cycle for ``ceil(W/128)`` cycles,
@@ -246,6 +261,34 @@ and clears its trailing-zero, bit-length, power and swap registers. It is
 free again after ``ceil(W/128) + 1`` cycles. The other slot fills and streams
 meanwhile. The intake, scan and word output registers return to zero in
 every cycle that carries no beat or word.
+
+Abort of a staged job
+^^^^^^^^^^^^^^^^^^^^^
+
+A slot that is loading, finishing or offered when ``abort_i`` of its
+context is high becomes dead in the next cycle, unless the core takes it in
+that same cycle. The core then ends the job itself.
+
+- A dead slot is never offered, taken or streamed, and it makes no further
+  read or key request. ``job_valid_o`` can therefore fall without
+  ``job_take_i``, and only in this case.
+- The job leaves through ``cancel_valid_o`` with its token unchanged except
+  ``status = ST_ABORTED``. The token keeps ``key_valid`` and ``key_id`` when
+  an ID was granted. Cancels leave one at a time in the order of the
+  aborts, and the older slot first when both die in one cycle. The cancel
+  register is loaded in the cycle after the abort and holds until
+  ``cancel_ready_i``.
+- A dead secret slot is cleared as after a release, starting in the cycle
+  after the abort.
+- The slot is free once its cancel has been accepted, its clearing is done
+  and the last beat of every read it issued has arrived. Beats that arrive
+  for a dead slot are dropped. Key words of its request never arrive,
+  because ``slx_key`` ends the request in the cycle of the abort and drops
+  its later words by ID.
+
+The slot asserts that a dead slot is never offered, taken or streamed, that
+each dead slot sends exactly one cancel before it is free, and that a key
+word only reaches a loading secret slot.
 
 slx_core
 ~~~~~~~~

@@ -397,10 +397,12 @@ slx_ring_flow_cg    unit_ring            descriptor fetch and dispatch stalled a
                                          pointer, record error
 slx_ring_error_cg   unit_ring            each descriptor check status and ABORTED on the error path,
                                          error path stalled
-slx_stage_job_cg    unit_stage           staged status (DONE, ZERO_OPERAND, RANGE_ERROR, READ_ERROR)
-                                         crossed with the opcode, common power crossed with swap
+slx_stage_job_cg    unit_stage           staged status (DONE, ZERO_OPERAND, RANGE_ERROR, READ_ERROR,
+                                         KEY_ERROR) crossed with the opcode, common power crossed with
+                                         swap
 slx_stage_flow_cg   unit_stage           dispatch and operand read stalled and taken, staged job held,
-                                         abort, abort with a read pending, release
+                                         abort, abort with a read pending, release, cancel stalled and
+                                         taken, key request waiting and granted
 slx_dma_axi_cg      unit_dma             each R response on a middle and a last beat, each B response,
                                          AR, AW and W stalls
 slx_dma_grant_cg    unit_dma             a request taken from each read client
