@@ -81,8 +81,10 @@ table, and m04 on its waiver.
   the IDs and stop every later secret job. ``slx_cpl`` must send the
   status-only packet of the specification for an error-path job that has
   ``key_valid`` set. In a trial build in which ``slx_ring`` accepts cancels
-  into its error path, ``key_abort`` fails on this at two cores and W = 64,
-  with four request IDs left without a packet, while ``abort`` passes.
+  into its error path, ``key_abort`` fails on this at two cores and W = 64
+  with four request IDs left without a packet, and ``key_stale`` at one core
+  stops on the ``IdBound`` assertion of ``slx_key``. ``abort`` passes there
+  at one and two cores.
 
 Proofs not closed
 -----------------
@@ -392,8 +394,12 @@ fail or have not run:
   23 minutes, and the run was stopped for time in the first repair pass at
   3,409. The key request is now loaded into flops from the next slot
   state, and only ``key_req_valid_o`` still sees ``abort_i``, through the
-  select of the registered context and one AND gate. The layout has not
-  been rerun on that RTL.
+  select of the registered context and one AND gate. Synthesized alone at
+  W = 128 with an ideal clock (``syn/synth.sh slx_stage rtl/top.f W=128
+  NUM_CTX=8``), the worst path is now ``abort_i`` to ``key_req_valid_o``
+  with +469.9 ps, where the old RTL had +217.4 ps to ``key_req_words_o``.
+  The unit grew from 13,792 to 14,818 cells, mostly for the cancel output.
+  The layout has not been rerun on that RTL.
 - ``check:pnr_slx_cpa``: detailed routing did not finish. After global
   routing the setup slack at WC was +151.8 ps and the hold slack +5.1 ps,
   with 15,695 cells and 658 hold buffers (17,241 instances). The first pass
