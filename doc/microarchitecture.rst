@@ -275,9 +275,9 @@ that same cycle. The core then ends the job itself.
 - The job leaves through ``cancel_valid_o`` with its token unchanged except
   ``status = ST_ABORTED``. The token keeps ``key_valid`` and ``key_id`` when
   an ID was granted. Cancels leave one at a time in the order of the
-  aborts, and the older slot first when both die in one cycle. The cancel
-  register is loaded in the cycle after the abort and holds until
-  ``cancel_ready_i``.
+  aborts, and the older slot first when both die in one cycle.
+  ``cancel_valid_o`` rises in the cycle after the abort, or after the
+  previous cancel is accepted, and the cancel holds until ``cancel_ready_i``.
 - A dead secret slot is cleared as after a release, starting in the cycle
   after the abort.
 - The slot is free once its cancel has been accepted, its clearing is done
