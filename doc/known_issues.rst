@@ -82,10 +82,11 @@ table, and m04 on its waiver.
   the IDs and stop every later secret job. ``slx_cpl`` must send the
   status-only packet of the specification for an error-path job that has
   ``key_valid`` set. In a trial build in which ``slx_ring`` accepts cancels
-  into its error path, ``key_abort`` fails on this at two cores and W = 64
-  with four request IDs left without a packet, and ``key_stale`` at one core
-  stops on the ``IdBound`` assertion of ``slx_key``. ``abort`` passes there
-  at one and two cores.
+  into its error path, ``key_abort``, ``key_result_id`` and ``key_debug``
+  fail on this at two cores and W = 64 (request IDs without a packet), and
+  ``key_stale`` at one core stops on the ``IdBound`` assertion of
+  ``slx_key``. The other staging, abort and key tests run there at W = 64
+  pass.
 
 Proofs not closed
 -----------------
