@@ -69,8 +69,9 @@ table, and m04 on its waiver.
   induction of eqy assumes that matched signals are always equal, and the
   registers that differ in these rows are equal only in some states.
 - m04 remains waived on reasoning alone, with no proof.
-- ``check:top_abort_c2_w64``, ``check:top_key_abort_c2_w64`` and
-  ``check:top_key_withdraw_c2_w64``: an untaken job of an aborting context
+- ``check:top_abort_c2_w64``, ``check:top_key_abort_c2_w64``,
+  ``check:top_key_withdraw_c2_w64``, ``check:top_key_result_id_c2_w64`` and
+  ``check:top_key_debug_c2_w64``: an untaken job of an aborting context
   now leaves ``slx_stage`` through its cancel port, but ``slx_ring`` does not
   accept cancels yet (``cancel_ready_o`` is tied low). The job stays in its
   dead slot, no record is written, and the abort does not end. Only the
