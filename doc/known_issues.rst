@@ -70,13 +70,14 @@ table, and m04 on its waiver.
   registers that differ in these rows are equal only in some states.
 - m04 remains waived on reasoning alone, with no proof.
 - ``check:top_abort_c2_w64``, ``check:top_key_abort_c2_w64``,
-  ``check:top_key_withdraw_c2_w64``, ``check:top_key_result_id_c2_w64`` and
-  ``check:top_key_debug_c2_w64``: an untaken job of an aborting context
+  ``check:top_key_withdraw_c2_w64``, ``check:top_key_result_id_c2_w64``,
+  ``check:top_key_debug_c2_w64`` and ``check:top_key_stale_c2_w64``: an
+  untaken job of an aborting context
   now leaves ``slx_stage`` through its cancel port, but ``slx_ring`` does not
   accept cancels yet (``cancel_ready_o`` is tied low). The job stays in its
   dead slot, no record is written, and the abort does not end. Only the
-  two-core W = 64 build was run. Every other build of these tests, and
-  ``key_stale``, is expected to fail the same way.
+  two-core W = 64 build was run. Every other build of these tests is
+  expected to fail the same way.
 - A cancelled secret job whose key request was accepted gets no result
   packet, and its ID is never freed, because the error path of ``slx_cpl``
   sends nothing to the key port. Repeated aborts of secret jobs would use up
