@@ -64,6 +64,12 @@ on its waiver.
   ``key_stale`` at one core stops on the ``IdBound`` assertion of
   ``slx_key``. The other staging, abort and key tests run there at W = 64
   pass.
+- ``check:top_zeroize_c1_w64``, ``check:top_zeroize_c2_w64``,
+  ``check:top_zeroize_c1_w256`` and ``check:top_zeroize_c2_w256``: the
+  secret job that ``zeroize`` aborts while it waits for key words is
+  cancelled from its staging slot and gets no result packet, the case above.
+  Its record reads ABORTED and every slot checked is clear, and the test
+  fails at its end on the request ID without a packet.
 
 Proofs not closed
 -----------------
@@ -532,12 +538,11 @@ Weaknesses and open points
   whose reset net starts low sees no falling edge in simulation and kept its
   random state until the first clock, which failed ``smoke`` with seeds 2, 3,
   6 and 7.
-- ``irq``, ``irq_race`` and ``reorder`` still check ``irq_o`` against a
-  window of 1 to 16 cycles after each event, not against the exact delays of
-  the interrupt timing table of the interface specification. ``irq_race``
-  places the meeting of a clear and a record response from measured delays,
-  so only ``unit_ring`` and the assertion in ``slx_regs`` check the rule that
-  the event wins.
+- ``irq``, ``irq_race`` and ``reorder`` check every edge of ``irq_o``
+  against the interrupt timing table of the interface specification, to the
+  cycle. The COAL_TIMEOUT write that meets a running timer, the COAL_COUNT
+  write compared at the next record and the timer that wraps while
+  COAL_TIMEOUT is 0 are not exercised at the top level.
 - No top test yet presents a key word for an ended request that is still
   waiting when its ID is freed, or a halt write that meets a secret dispatch.
   ``unit_key`` and ``unit_ring`` cover both.

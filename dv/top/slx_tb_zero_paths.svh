@@ -1,7 +1,7 @@
 // Slot storage that the zeroize test reads by hierarchy, relative to tb_slx_top
 
 `define SLX_TB_STAGE_BANK(core, slot, operand, half) \
-  u_top.g_core[core].u_stage.gen_slot[slot].gen_operand[operand].gen_half[half].u_bank.storage_q
+  u_top.g_core[core].u_stage.u_store.gen_slot[slot].gen_operand[operand].gen_half[half].u_bank.storage_q
 
 `define SLX_TB_RESULT_BANK(core, slot, bank) \
-  u_top.u_cpl.gen_ram[core].gen_slot[slot].gen_bank[bank].u_bank.storage_q
+  u_top.u_cpl.u_slots.gen_ram[core].gen_slot[slot].gen_bank[bank].u_bank.storage_q
