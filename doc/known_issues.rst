@@ -122,9 +122,10 @@ before the ring step, which adds about a minute).
   yices on the loaded machine, and a depth-20 run was stopped after 7
   minutes at step 19, so the CI run was cut to 16.
 - ``check:formal_order_ring_deep``: the same harness at depth 50, which
-  reaches the longest abort, has not finished. On the loaded machine smtbmc
-  took about a minute per step near step 18, so the run needs well over an
-  hour, and it is in ``make formal`` only.
+  reaches the longest abort, has not finished. A run with smtbmc yices on
+  one core of the loaded machine passed steps 0 to 21 and was stopped after
+  40 minutes, with step 22 still with the solver after 10 minutes. It is in
+  ``make formal`` only.
 - The abort bound of the interface specification is worked out by reading
   ``slx_ring``, ``slx_stage``, ``slx_cpl`` and ``slx_dma``, counting each burst
   that can be answered before the last record of the context as one memory

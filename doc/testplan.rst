@@ -632,7 +632,7 @@ Proof file       Engine            Depth   Result                          Targe
 ===============  ================  ======  ==============================  ===============
 order_cpl        abc bmc3          13      PASS in 19 s                    ``formal-ci``
 order_ring       smtbmc yices      16      PASS in 104 s                   ``formal-ci``
-order_ring_deep  smtbmc yices      50      not finished                    ``formal``
+order_ring_deep  smtbmc yices      50      stopped at step 22, 40 min      ``formal``
 order_pdr        abc pdr           none    TIMEOUT, see known issues       ``formal``
 ===============  ================  ======  ==============================  ===============
 
