@@ -374,7 +374,12 @@ fail or have not run:
   is therefore not the cause, and the unit needs an RTL change, for example
   checks on a registered copy of the status. An earlier run at 45%, with the
   reset minimum at 20 ps, was stopped after 80 minutes of detailed routing
-  with 4,104 violations open.
+  with 4,104 violations open. The RTL now registers the result of both
+  checks and performs the write a cycle later. Synthesis of the unit alone
+  (``syn/synth.sh slx_regs`` at W = 128, one core, eight contexts, before
+  placement) gives +226.7 ps on the check into the registered result and
+  +464.2 ps from ``status_i`` to the configuration outputs, which had
+  +158.2 ps before the change. The unit has not been laid out since.
 - ``check:pnr_slx_chk``: setup fails at WC from ``power_residue_i`` through
   the rotation of the residue of g into ``port_ok_q``, by 116.9 ps after
   clock tree synthesis and 156.4 ps after global routing (hold +5.7 ps). In
@@ -497,17 +502,12 @@ Weaknesses and open points
   whose reset net starts low sees no falling edge in simulation and kept its
   random state until the first clock, which failed ``smoke`` with seeds 2, 3,
   6 and 7.
-- The interrupt timing of the interface specification (1 to 16 cycles from
-  an event to ``irq_o``) is a proposal that ``irq``, ``irq_race`` and
-  ``reorder`` check.
-- ``irq_race`` cannot see at the ports the cycle in which an IRQ_STATUS
-  clear and a record response act on the bit. It places that meeting from
-  the measured delays of ``irq_o`` (1 cycle after the clear is accepted to
-  its fall, 2 cycles from the response to its rise, so an offset of -1 at
-  W = 64 with one core) on the assumption that both take the same path to
-  ``irq_o``. The specification allows either outcome at that offset, so
-  only ``unit_ring`` and the assertion in ``slx_regs`` check the rule
-  without that assumption.
+- ``irq``, ``irq_race`` and ``reorder`` still check ``irq_o`` against a
+  window of 1 to 16 cycles after each event, not against the exact delays of
+  the interrupt timing table of the interface specification. ``irq_race``
+  places the meeting of a clear and a record response from measured delays,
+  so only ``unit_ring`` and the assertion in ``slx_regs`` check the rule that
+  the event wins.
 - No top test yet presents a key word for an ended request that is still
   waiting when its ID is freed, or a halt write that meets a secret dispatch.
   ``unit_key`` and ``unit_ring`` cover both.
@@ -528,7 +528,22 @@ Weaknesses and open points
   manager must answer from the next cycle on.
 - The ID pool is sized for four IDs per core (two staging slots and two
   result slots). A change that lets a core hold more secret jobs at once
-  must grow the ID field, which ``slx_key`` checks at elaboration.
+  must grow the ID field, which ``slx_key`` checks at elaboration. The
+  packet of an ABORTED secret job keeps its ID after the job has left the
+  core and its record has been posted, so while the key result stream is
+  stalled a new secret request can wait for a free ID.
+- A job whose reduction has ended and that waits in ``slx_seq`` for a free
+  result slot is not stopped by an abort. If both slots of its core hold
+  secret results of another context and the key manager holds
+  ``key_out_ready_i`` low, the record of the aborting context waits for the
+  key manager. Ending such a job as ABORTED is a change to ``slx_seq``,
+  which has not been made.
+- No top test stalls the key result stream on one context's packet while
+  another context aborts. ``unit_cpl`` holds the key port's ready low while
+  every context aborts and checks that every record is still posted and
+  every packet follows once the stall ends. Its stand-in cores produce
+  secret jobs that end ABORTED in that phase, because a finished secret job
+  waiting for a slot is the ``slx_seq`` case above.
 - The cycle count of a constant-time secret job includes the key manager's
   answer and the key result stream's backpressure, so it is fixed only for a
   key manager of fixed timing.
