@@ -77,7 +77,11 @@ table, and m04 on its waiver.
   fail on this at two cores and W = 64 (request IDs without a packet), and
   ``key_stale`` at one core stops on the ``IdBound`` assertion of
   ``slx_key``. The other staging, abort and key tests run there at W = 64
-  pass.
+  pass. The one-core W = 64 build of that trial fails the same way
+  (``check:top_key_debug_c1_w64`` and ``check:top_key_result_id_c1_w64`` on
+  request IDs without a packet, ``check:top_key_abort_c1_w64`` on the
+  ``IdBound`` assertion after the key port stays busy). The debug part of
+  ``key_debug`` passes in both builds.
 
 Proofs not closed
 -----------------

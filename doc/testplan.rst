@@ -207,10 +207,14 @@ A readout of a job that has no trace (a constant-time job halted in flight) is
 checked against both identities on the core's own operands, computed by the
 testbench from the vector's power and swap.
 
-To hold a job before its first update, a test halts every core, submits the
-job and takes the core that reads halted with the job's register, a count of
-0, ``a = a0`` and ``b = b0``. The other cores are then released. The tests
-work with one core and with two.
+A halted core takes no new job. To hold a job before its first update, a
+test therefore halts every core but the last, submits the job and halts the
+last core at the first operand read of the job. That read shows the job
+staged, and it comes at least the memory latency before the job can reach
+ITER. The test then takes the core that reads halted with the job's
+register, a count of 0, ``a = a0`` and ``b = b0``, checks that it is the core
+that was left running, and releases the other cores. The tests work with one
+core and with two.
 
 .. list-table::
    :header-rows: 1
@@ -249,11 +253,16 @@ work with one core and with two.
        its record, which reads DONE with zero iterations.
    * - debug_permission
      - Every core halted while three contexts submit two jobs each, strap
-       dropped, abort of a constant-time job held on a halted core after one
-       step, lock set after two steps of another
-     - No record while halted. The strap drop resumes every core and clears
-       the halt bits. The aborted job ends ABORTED within the abort bound,
-       and the lock releases the halted core.
+       dropped, then core 0 alone halted while six more jobs are submitted,
+       abort of a constant-time job held on a halted core after one step,
+       lock set after two steps of another
+     - While every core is halted, no record, no operand read, and every
+       core reads IDLE. The strap drop clears the halt bits and the waiting
+       jobs complete. With core 0 alone halted, core 0 reads IDLE throughout
+       and the jobs complete on the other core. With one core they stay
+       unread for 3,000 cycles and complete once the halt is cleared. The
+       aborted job ends ABORTED within the abort bound, and the lock releases
+       the halted core.
    * - debug_reset
      - Halt, reset, a debug read and write presented in the first cycle after
        the release, then four rounds of strap pulses in mid job, two of them

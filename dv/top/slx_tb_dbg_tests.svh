@@ -126,25 +126,25 @@ class slx_tb_dbg_tests;
     seen = job.record_cycle != 0;
   endtask
 
-  // Waits until the descriptor of a job has been read, which moves SQ_HEAD past it.
-  task wait_fetched(int unsigned c, slx_tb_job job, int unsigned timeout);
-    bit [31:0] value;
-    longint unsigned start = slx_tb_cycle;
-    do lite.read_ok(env.ctx[c].addr(REG_SQ_HEAD), value);
-    while (value[15:0] == 16'(job.index) && slx_tb_cycle - start < timeout);
-  endtask
-
   // Holds a job halted before its first update and returns its core, with the other
-  // cores released. A halted core takes no new job, so the job is sent to the one core
-  // left running, and that core is halted once the descriptor has been read. The operand
-  // reads that follow take at least the memory latency, so the halt comes first.
+  // cores released. A halted core takes no new job, so the other cores are halted first
+  // and the job can only go to the last one. That core is halted at the first operand
+  // read, which comes at least the memory latency before the job can reach ITER.
   task hold_job(int unsigned c, slx_tb_job job, output int core);
     int unsigned target = env.num_cores - 1;
+    int unsigned from = env.mem.log.size();
+    bit staged;
+    core = -1;
     for (int unsigned other = 0; other < env.num_cores; other++) dbg.halt(other, other != target);
     env.submit(c, job);
-    wait_fetched(c, job, 20000);
-    dbg.halt(target);
-    find_core(job, 20000, core);
+    env.wait_operands(job, 20000, from, staged);
+    if (!staged) slx_tb_error($sformatf("%s: no operand read with core %0d running", job.describe(), target));
+    else begin
+      dbg.halt(target);
+      find_core(job, 20000, core);
+      if (core >= 0 && core != target)
+        slx_tb_error($sformatf("%s: staged on core %0d, which was halted", job.describe(), core));
+    end
     for (int unsigned other = 0; other < env.num_cores; other++) if (other != core) dbg.halt(other, 0);
   endtask
 
@@ -168,6 +168,22 @@ class slx_tb_dbg_tests;
     if (resp != RESP_SLVERR) slx_tb_error($sformatf("%s: DBG_SELECT write answered %0d", where, resp));
     lite.write(REG_DBG_STATUS, 32'h0, resp);
     if (resp != RESP_SLVERR) slx_tb_error($sformatf("%s: DBG_STATUS write answered %0d", where, resp));
+  endtask
+
+  // Jobs that wait for a core have no operand read, and every core reads IDLE.
+  task expect_not_started(slx_tb_job jobs[$], int unsigned from, string where);
+    foreach (jobs[i]) begin
+      int unsigned size = jobs[i].operand_bytes();
+      if (env.mem.touched(jobs[i].a_addr, size, from) || env.mem.touched(jobs[i].b_addr, size, from))
+        slx_tb_error($sformatf("%s: %s has read its operands", where, jobs[i].describe()));
+    end
+    for (int unsigned core = 0; core < env.num_cores; core++) begin
+      bit [31:0] value;
+      int resp;
+      dbg.status(core, value, resp);
+      if (resp != RESP_OKAY || value[0] || value[7:4] != 1)
+        slx_tb_error($sformatf("%s: core %0d reads status %h (%0d), not idle", where, core, value, resp));
+    end
   endtask
 
   // No core holds a halt bit.
@@ -236,8 +252,11 @@ class slx_tb_dbg_tests;
       slx_tb_job job = fresh(traces[0], "early step");
       slx_tb_dbg_state state;
       int resp;
+      int unsigned from = env.mem.log.size();
+      bit staged;
       env.submit(0, job);
-      wait_fetched(0, job, 20000);
+      env.wait_operands(job, 20000, from, staged);
+      if (!staged) slx_tb_error("early step: no operand read with the core running");
       dbg.control(0, 1, 1, resp);
       dbg.wait_step(0, 20000);
       dbg.readout(0, state);
@@ -461,6 +480,9 @@ class slx_tb_dbg_tests;
     bit [31:0] value;
     longint unsigned abort_cycle;
     longint unsigned lock_cycle;
+    longint unsigned start;
+    int unsigned from;
+    slx_tb_job waiting[$];
     slx_tb_dbg_state state;
     strap(1);
     wait_ready();
@@ -468,17 +490,46 @@ class slx_tb_dbg_tests;
 
     // every core halted while several contexts submit
     dbg.halt_all();
-    for (int unsigned i = 0; i < 2 * used; i++) env.submit(i % used, env.take("behind halt"));
+    from = env.mem.log.size();
+    for (int unsigned i = 0; i < 2 * used; i++) begin
+      slx_tb_job job = env.take("behind halt");
+      waiting.push_back(job);
+      env.submit(i % used, job);
+    end
     cycles(3000);
     foreach (env.ctx[c])
       if (env.ctx[c].on_bus != 0) slx_tb_error($sformatf("ctx %0d posted a record with every core halted", c));
+    expect_not_started(waiting, from, "every core halted");
     slx_tb_note($sformatf("permission: %0d jobs held behind halts for 3000 cycles", env.outstanding()));
 
-    // the strap drops in mid job and every core resumes
+    // the strap drops and the waiting jobs start
     strap(0);
     env.wait_all(200000);
     strap(1);
     expect_no_halt("strap dropped while halted");
+
+    // core 0 halted, its jobs go to the other cores or wait for the release
+    dbg.halt(0);
+    waiting.delete();
+    from = env.mem.log.size();
+    for (int unsigned i = 0; i < 2 * used; i++) begin
+      slx_tb_job job = env.take("beside a halt");
+      waiting.push_back(job);
+      env.submit(i % used, job);
+    end
+    start = slx_tb_cycle;
+    while (env.outstanding() != 0 && slx_tb_cycle - start < (env.num_cores > 1 ? 40000 : 3000)) begin
+      int resp;
+      dbg.status(0, value, resp);
+      if (resp != RESP_OKAY || value[0] || value[7:4] != 1)
+        slx_tb_error($sformatf("permission: halted core 0 reads status %h (%0d) beside waiting jobs", value, resp));
+      cycles(20);
+    end
+    if (env.num_cores == 1) expect_not_started(waiting, from, "the only core halted");
+    else if (env.outstanding() != 0)
+      slx_tb_error($sformatf("permission: %0d jobs not done with core 0 halted", env.outstanding()));
+    dbg.halt(0, 0);
+    env.wait_all(200000);
 
     // abort of a context whose job sits on a halted core
     held = take_valid(1, "aborted on a halted core");

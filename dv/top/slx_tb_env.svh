@@ -117,6 +117,17 @@ class slx_tb_env extends slx_tb_mem_watch;
     if (doorbell) ctx[c].ring();
   endtask
 
+  // The first operand read of a job shows that it has been given a staging
+  // slot. Only accesses logged from index from on are looked at.
+  task wait_operands(slx_tb_job job, int unsigned timeout, int unsigned from, output bit seen);
+    longint unsigned start = slx_tb_cycle;
+    int unsigned size = job.operand_bytes();
+    do begin
+      seen = mem.touched(job.a_addr, size, from) || mem.touched(job.b_addr, size, from);
+      if (!seen) @(negedge lite.vif.clk);
+    end while (!seen && slx_tb_cycle - start < timeout);
+  endtask
+
   task consumer();
     forever begin
       repeat (poll_min + rng.below(poll_max - poll_min + 1)) @(negedge lite.vif.clk);

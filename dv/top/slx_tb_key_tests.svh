@@ -520,21 +520,28 @@ class slx_tb_key_tests extends slx_tb_tests;
     int unsigned words = (env.build_width + 4 + 31) / 32 + 1;
     int unsigned cores_read = 0;
     slx_tb_job jobs[$];
+    int unsigned from = mem.log.size();
+    longint unsigned submitted = slx_tb_cycle;
+    bit staged = 0;
     bit [31:0] value;
     int resp;
-    // A halted core takes no new job, so the cores are halted once the descriptors have
-    // been read, while the operand reads are still on their way.
+    // A halted core takes no new job, so the cores are halted at the first
+    // operand read of any of the jobs. Jobs not yet staged then wait for the
+    // release, and the staged ones hold before their first update.
     for (int unsigned c = 0; c < used; c++) begin
       slx_tb_job job = plain("read after reset");
       jobs.push_back(job);
       env.setup(c);
       env.submit(c, job);
     end
-    for (int unsigned c = 0; c < used; c++) begin
-      longint unsigned start = slx_tb_cycle;
-      do lite.read_ok(env.ctx[c].addr(REG_SQ_HEAD), value);
-      while (value[15:0] == 16'(jobs[c].index) && slx_tb_cycle - start < 20000);
+    while (!staged && slx_tb_cycle - submitted < 20000) begin
+      foreach (jobs[i]) begin
+        int unsigned size = jobs[i].operand_bytes();
+        if (mem.touched(jobs[i].a_addr, size, from) || mem.touched(jobs[i].b_addr, size, from)) staged = 1;
+      end
+      if (!staged) cycles(1);
     end
+    if (!staged) slx_tb_error("reset sweep: no operand read after the reset");
     for (int unsigned core = 0; core < env.num_cores; core++) lite.write_ok(REG_DBG_CTRL, 32'h1 | core << 4);
     for (int unsigned core = 0; core < env.num_cores; core++) begin
       longint unsigned start = slx_tb_cycle;
