@@ -72,6 +72,10 @@ class slx_tb_key;
   int unsigned out_stall = 20;
   int unsigned timeout = 32'h0010_0000;  // KEY_TIMEOUT as the tests set it
   bit aborting;  // a context abort is under way
+  bit out_hold;  // result stream held with ready low
+  bit hold_armed;  // hold the stream once the next result word is taken
+  int abort_ctx = -1;  // context whose open result packets count as stalls of its abort
+  longint unsigned abort_stalls[$];  // edges with ready low while a packet of abort_ctx was open
 
   // PLANS AND REQUESTS
   slx_tb_key_plan plans[bit [31:0]][$];  // by handle, in request order
@@ -96,6 +100,7 @@ class slx_tb_key;
   bit [41:0] req_last;
   longint unsigned req_raised;
   bit [76:0] out_last;
+  bit out_ready_last;  // ready as driven for the edge just sampled
 
   // SECRECY WATCH
   bit watch64[bit [63:0]];
@@ -268,6 +273,7 @@ class slx_tb_key;
     vif.in_last   = 1'b0;
     vif.in_error  = 1'b0;
     vif.out_ready = 1'b0;
+    out_ready_last = 1'b0;
   endfunction
 
   // REQUESTS
@@ -398,8 +404,26 @@ class slx_tb_key;
     if (fields[8]) close(request);
   endfunction
 
+  // ABORT STALLS
+  // A packet is open from the edge its first word is presented until its final
+  // word is taken.
+  function bit packet_open(int c);
+    foreach (open[i])
+    if (open[i] != null && open[i].plan.job != null && open[i].plan.job.ctx == c &&
+        (open[i].packet.size() != 0 || (vif.out_valid_q && vif.out_q[76:73] == i)))
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function int unsigned stalls_between(longint unsigned first, longint unsigned last);
+    int unsigned count = 0;
+    foreach (abort_stalls[i]) if (abort_stalls[i] >= first && abort_stalls[i] <= last) count++;
+    return count;
+  endfunction
+
   // EDGE PROCESSING
   function void sample ();
+    if (abort_ctx >= 0 && !out_ready_last && packet_open(abort_ctx)) abort_stalls.push_back(slx_tb_cycle);
     // an ID is never issued while a word of its ended request waits on the stream
     stale_id = in_driven && in_word.stale ? in_word.id : -1;
     if (stale_id >= 0 && vif.req_valid_q && vif.req_q[41:38] == stale_id)
@@ -436,6 +460,10 @@ class slx_tb_key;
       in_owner  = null;
     end
     if (vif.out_fire_q) take_result(vif.out_q);
+    if (vif.out_fire_q && hold_armed) begin
+      out_hold   = 1'b1;
+      hold_armed = 1'b0;
+    end
     if (vif.req_fire_q) accept(vif.req_q);
   endfunction
 
@@ -485,7 +513,8 @@ class slx_tb_key;
   endfunction
 
   function void drive();
-    vif.out_ready = !rng.chance(out_stall);
+    vif.out_ready = !out_hold && !rng.chance(out_stall);
+    out_ready_last = vif.out_ready;
     present_stale();
     if (!in_driven) choose_word();
     vif.in_valid = in_driven;

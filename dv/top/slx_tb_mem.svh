@@ -26,6 +26,7 @@ class slx_tb_mem;
     int unsigned beats;
     longint unsigned due;
     bit [1:0] resp;
+    longint unsigned start;  // edge from which its latency counts
   } burst_t;
 
   typedef struct {
@@ -59,6 +60,7 @@ class slx_tb_mem;
   slx_tb_access_t log[$];
   int unsigned reads_open;
   int unsigned writes_open;
+  int unsigned worst_latency;  // longest burst latency since reset, as the abort bound counts it
 
   // IN FLIGHT
   burst_t read_q[$];
@@ -71,6 +73,10 @@ class slx_tb_mem;
   burst_t b_q[$];
   bit r_driven;
   bit b_driven;
+  longint unsigned aw_rise;
+  longint unsigned ar_rise;
+  longint unsigned w_rise;
+  longint unsigned w_starts[$];  // first W beat presented, per burst begun
 
   // protocol state of the previous edge
   bit aw_held;
@@ -206,6 +212,8 @@ class slx_tb_mem;
     aw_held = 0;
     ar_held = 0;
     w_held = 0;
+    w_starts.delete();
+    worst_latency = 0;
   endfunction
 
   function void drive_idle();
@@ -228,6 +236,9 @@ class slx_tb_mem;
     if (aw_held && (!vif.aw_valid_q || vif.aw_q != aw_last)) slx_tb_error("AW changed or dropped before AWREADY");
     if (ar_held && (!vif.ar_valid_q || vif.ar_q != ar_last)) slx_tb_error("AR changed or dropped before ARREADY");
     if (w_held && (!vif.w_valid_q || vif.w_q != w_last)) slx_tb_error("W changed or dropped before WREADY");
+    if (vif.aw_valid_q && !aw_held) aw_rise = slx_tb_cycle;
+    if (vif.ar_valid_q && !ar_held) ar_rise = slx_tb_cycle;
+    if (vif.w_valid_q && !w_held && (w_q.size() == 0 || w_q[$].last)) w_rise = slx_tb_cycle;
     aw_held = vif.aw_valid_q && !vif.aw_ready_q;
     ar_held = vif.ar_valid_q && !vif.ar_ready_q;
     w_held  = vif.w_valid_q && !vif.w_ready_q;
@@ -238,7 +249,7 @@ class slx_tb_mem;
     // write address
     if (vif.aw_valid_q && vif.aw_ready_q) begin
       check_burst("AW", vif.aw_q);
-      aw_q.push_back('{vif.aw_q.addr, vif.aw_q.len + 1, 0, RESP_OKAY});
+      aw_q.push_back('{vif.aw_q.addr, vif.aw_q.len + 1, 0, RESP_OKAY, aw_rise});
       aw_count++;
       writes_open++;
       if (writes_open > MaxOutstanding) slx_tb_error($sformatf("%0d write bursts outstanding", writes_open));
@@ -249,6 +260,7 @@ class slx_tb_mem;
     // write data
     if (vif.w_valid_q && vif.w_ready_q) begin
       if (w_q.size() == 0 || w_q[$].last) begin
+        w_starts.push_back(w_rise);
         w_started++;
         if (w_started > aw_count + 1) slx_tb_error("W runs ahead of AW by more than one burst");
       end
@@ -269,6 +281,10 @@ class slx_tb_mem;
       w_bursts--;
       w_started--;
       aw_count--;
+      if (w_starts.size() != 0) begin
+        longint unsigned first_beat = w_starts.pop_front();
+        if (first_beat > burst.start) burst.start = first_beat;
+      end
       if (count != burst.beats)
         slx_tb_error($sformatf("write burst at %h has %0d beats, AWLEN says %0d", burst.addr, count, burst.beats));
       burst.resp = response(1'b1, burst.addr, burst.beats);
@@ -283,6 +299,7 @@ class slx_tb_mem;
     if (vif.b_fire_q) begin
       burst_t burst = b_q.pop_front();
       note(ACC_B, burst.addr, burst.beats, burst.resp);
+      if (slx_tb_cycle - burst.start > worst_latency) worst_latency = slx_tb_cycle - burst.start;
       writes_open--;
       b_driven = 0;
     end
@@ -290,7 +307,7 @@ class slx_tb_mem;
     // read address
     if (vif.ar_valid_q && vif.ar_ready_q) begin
       check_burst("AR", vif.ar_q);
-      read_q.push_back('{vif.ar_q.addr, vif.ar_q.len + 1, due(vif.ar_q.addr, vif.ar_q.len + 1), RESP_OKAY});
+      read_q.push_back('{vif.ar_q.addr, vif.ar_q.len + 1, due(vif.ar_q.addr, vif.ar_q.len + 1), RESP_OKAY, ar_rise});
       reads_open++;
       if (reads_open > MaxOutstanding) slx_tb_error($sformatf("%0d read bursts outstanding", reads_open));
       note(ACC_AR, vif.ar_q.addr, vif.ar_q.len + 1, RESP_OKAY);
@@ -302,6 +319,7 @@ class slx_tb_mem;
       r_driven = 0;
       read_beat++;
       if (read_beat == read_q[0].beats) begin
+        if (slx_tb_cycle - read_q[0].start > worst_latency) worst_latency = slx_tb_cycle - read_q[0].start;
         void'(read_q.pop_front());
         read_beat = 0;
         reads_open--;

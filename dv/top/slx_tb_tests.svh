@@ -1,5 +1,7 @@
 // Top-level tests, selected by name
 
+typedef class slx_tb_abort_tests;
+
 class slx_tb_tests;
 
   slx_tb_env env;
@@ -48,6 +50,10 @@ class slx_tb_tests;
       "irq": test_irq();
       "irq_race": test_irq_race();
       "reorder": test_reorder();
+      "abort_blocked", "abort_key", "abort_halted", "weights": begin
+        slx_tb_abort_tests abort_tests = new(env, ctl, rng.next32());
+        abort_tests.run(name);
+      end
       default: slx_tb_error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1261,3 +1267,4 @@ class slx_tb_tests;
 endclass
 
 `include "slx_tb_key_tests.svh"
+`include "slx_tb_abort_tests.svh"

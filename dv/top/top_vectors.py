@@ -154,6 +154,34 @@ def set_abort(rng, W):
     return random_jobs(rng, W, 12, ct=1, opcode=OP_XGCD) + random_jobs(rng, W, 8)
 
 
+# Fast jobs of small operands at declared width w, which finish in few updates.
+def short_jobs(rng, w, count):
+    jobs = []
+    for _ in range(count):
+        B = rng.getrandbits(16) | 1
+        A = rng.getrandbits(16) or 3
+        jobs.append((rng.choice(model.OPCODES), 0, w, A, B))
+    return jobs
+
+
+def set_abort_blocked(rng, W):
+    long_jobs = [(OP_XGCD, 1, W) + random_pair(rng, W) for _ in range(6)]
+    return long_jobs + short_jobs(rng, W, 12)
+
+
+def full_width_jobs(rng, W, count):
+    return [(OP_XGCD, 0, W, rng.getrandbits(W) | 1 << (W - 1), rng.getrandbits(W) | 1 << (W - 1))
+            for _ in range(count)]
+
+
+def set_abort_key(rng, W):
+    return full_width_jobs(rng, W, 8) + short_jobs(rng, W, 6)
+
+
+def set_abort_halted(rng, W):
+    return full_width_jobs(rng, W, 6) + short_jobs(rng, W, 12)
+
+
 # SECRET JOB SETS, each followed by the plain jobs the key tests run beside them
 PLAIN_JOBS = 8
 
@@ -223,6 +251,10 @@ SETS = {
     "key_halt_race": lambda rng, W: with_plain(rng, W, jobs_at(rng, W, 160, ct=0)),
     "key_withdraw": lambda rng, W: with_plain(rng, W, jobs_at(rng, W, 4, ct=0)),
     "irq_race": lambda rng, W: random_jobs(rng, W, 80, ct=0),
+    "abort_blocked": set_abort_blocked,
+    "abort_key": set_abort_key,
+    "abort_halted": set_abort_halted,
+    "weights": lambda rng, W: short_jobs(rng, 64, 240),
 }
 
 
