@@ -117,6 +117,10 @@ Interrupt flag, mask, W1C and error bit            irq              flag restart
 IRQ_STATUS clear against a completion event        irq_race         response 20 cycles before to 3 after the clear, enabled
                                                                     and masked, meeting offset from the irq_o delays
 Records of one context reordered across cores      reorder          long constant-time job, short jobs on the other core
+Abort behind another context's running jobs        abort_blocked    one job staged, one fetched, other writes in flight, restart
+Abort with the key port paused or held             abort_key        operand words paused, own packet held, other packet held
+Abort with every core halted                       abort_halted     secret job at the head, one of two cores halted
+Fetch share of the context weights                 weights          every context backlogged, weights 0 to 4
 =================================================  ===============  ==========================================================
 
 The cover points are covergroups in ``dv/top/slx_tb_cover.svh``, with
@@ -128,6 +132,60 @@ seed 1, reaches 189 of their 192 bins. The three it misses are an operand
 read error on the first or last of several beats and a key result with
 RANGE_ERROR. They need operands wider than one word and are left to
 ``read_errors`` and ``key_basic`` at W = 256.
+
+Abort bound
+-----------
+
+The abort tests measure each abort from the edge at which the CTX_CTRL.abort
+write has both AW and W accepted. The testbench then reads CTX_STATUS back to
+back, and the abort ends at the first read that no longer returns ABORTING.
+That read must return ACTIVE, and CTX_CTRL.abort must read 0. The bound
+``C + k*L + S`` is computed from the terms of the interface specification for
+the build. The memory model records ``L`` as the longest burst latency of the
+run, counted as the specification counts it, and the key manager model
+counts ``S`` as the edges with ``key_out_ready_i`` low while a result packet
+of the aborting context is open. The bound is checked at the end of the run,
+when ``L`` is final, and it fails when a read accepted after the bound still
+returned ABORTING. Each abort prints a line ``SLX_ABORT`` with its length and
+bound.
+
+- ``abort_blocked`` fills every core and staging slot of context 1 with
+  constant-time jobs of the build width (at most three cores, because the
+  fetch buffer holds four descriptors). Job 0 of context 0 is fetched behind
+  them, and context 1 then posts one short job per core. When the first long
+  job ends, job 0 takes its staging slot behind the next long job and one
+  short job of context 1 stays fetched ahead of job 1 of context 0, which is
+  then fetched. The abort comes once job 0 is staged and job 1 fetched, and
+  the test requires a write burst of context 1 to be in flight at that edge.
+  Both jobs must end ABORTED, in order, and job 1 must make no operand or
+  result access. Three jobs are then submitted to the restarted context.
+  Each must get exactly one record, and the buffers of the aborted jobs must
+  see no access after the abort. The records and results of context 1 are
+  checked against the model as in every test.
+- ``abort_key`` aborts a secret job whose key words stopped halfway. The rest
+  of its words arrive after its ABORTED packet and must be dropped and
+  counted in KEY_DROPPED. It then holds the key result stream after the
+  first word of a secret result of the aborting context, for 300 cycles
+  after the abort write. That packet must complete with its real status and
+  full data, and the job queued behind it must end ABORTED. Last, the stream
+  is held after the first word of a result of context 1, and an abort of
+  context 0, whose secret job waits for words, must end while the stream is
+  still held, with ``S = 0``.
+- ``abort_halted`` halts every core, fetches a secret job of context 1 and
+  then three jobs of context 0, and aborts context 0. The abort must end
+  within the bound while the halt is set, none of the three jobs may be
+  staged, and the secret job may send no key request until the halt is
+  released. With two or more cores, core 0 is then halted while every
+  context of the first four runs a secret job and two short jobs, which must
+  all complete with core 0 still halted. A one-core build logs that this
+  part is skipped.
+- ``weights`` gives context ``c`` weight ``(3*c + 1) mod 5``, so weight 0
+  (counted as 1) is included, posts ``3*w_c + 8`` short jobs to each context
+  and rings the doorbells in turn. It counts descriptor fetches per context
+  on AR. From one round of ``sum(w)`` fetches after the last doorbell until
+  the first context has fetched all it posted, every stretch of ``N``
+  consecutive fetches must give each context ``n_c`` fetches with
+  ``|n_c - N*w_c/sum(w)| < w_c``.
 
 Three tests check orderings of the interface specification at the ports:
 
@@ -169,6 +227,9 @@ and ``reorder`` run at W = 256 only. The key tests run at W = 64, and ``key_basi
 ``key_framing``, ``key_abort``, ``key_reset_sweep``, ``key_slverr`` and
 ``key_ct`` run again at W = 256, where ``key_basic`` and ``key_ct`` add a
 declared width of 200 so that bits above w fit in the operand words.
+``abort_blocked``, ``abort_key``, ``abort_halted`` and ``weights`` run at
+W = 64 and W = 256 and in every wide build, all of which have two or more
+contexts.
 
 Builds
 ------
@@ -184,9 +245,12 @@ W       Cores  Contexts  Tests
 64      1, 2   8         every W = 64 line of ``tests.list``
 256     1, 2   8         every W = 256 line, ``reorder`` with two cores only
 64      1, 4   1         smoke, random_jobs, abort, ct_compare
-512     3      16        smoke, random_jobs (16 jobs), abort, ct_compare (16), reorder
-1,024   2      8         smoke, random_jobs (16 jobs), abort, ct_compare (16), reorder
-2,048   1      16        smoke, random_jobs (12 jobs), abort, ct_compare (12)
+512     3      16        smoke, random_jobs (16 jobs), abort, ct_compare (16), reorder,
+                         abort_blocked, abort_key, abort_halted, weights
+1,024   2      8         smoke, random_jobs (16 jobs), abort, ct_compare (16), reorder,
+                         abort_blocked, abort_key, abort_halted, weights
+2,048   1      16        smoke, random_jobs (12 jobs), abort, ct_compare (12),
+                         abort_blocked, abort_key, abort_halted, weights
 ======  =====  ========  ============================================================
 
 A job count in brackets keeps an evenly spaced subset of the test's vectors,

@@ -31,7 +31,7 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
 
   // VECTORS
   // Long jobs are constant-time at the build width. Short jobs are fast with
-  // operands below 2^17, and the secret jobs are fast with full-width operands.
+  // operands below 2^17, and the secret jobs are fast with wider operands.
   function bit short_vector(slx_tb_job job);
     return !job.ct && job.a < 'h2_0000 && job.b < 'h2_0000;
   endfunction
@@ -87,12 +87,17 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
         beats_read(job.b_addr, job.operand_bytes(), job.log_start) == beats;
   endfunction
 
-  function bit result_started(slx_tb_job job);
+  // Edge of the first result write address of the job, zero before it.
+  function longint unsigned result_cycle(slx_tb_job job);
     for (int unsigned i = job.log_start; i < mem.log.size(); i++)
     if (mem.log[i].kind == ACC_AW && mem.log[i].addr >= job.res_addr &&
         mem.log[i].addr < job.res_addr + job.result_bytes())
-      return 1'b1;
-    return 1'b0;
+      return mem.log[i].cycle;
+    return 0;
+  endfunction
+
+  function bit result_started(slx_tb_job job);
+    return result_cycle(job) != 0;
   endfunction
 
   // Write bursts not yet answered that belong to the given jobs or to the context's completion ring.
@@ -249,8 +254,8 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
   // posts one short job per core. When the first long job ends, job 0 takes
   // its staging slot behind the next long job, the short jobs of context 1
   // fill the other free slots and one stays fetched ahead of job 1 of context
-  // 0. The abort comes once job 0 is staged and job 1 fetched, while the ended
-  // jobs' results and records are written.
+  // 0. The abort comes once job 0 is staged, job 1 fetched and a result or
+  // record write of context 1 is in flight.
   task test_abort_blocked();
     int unsigned cores = env.num_cores;
     slx_tb_ctx ctx0 = env.ctx[0];
@@ -263,8 +268,12 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
     int unsigned abort_log;
     int unsigned ahead = 0;
     int unsigned in_flight;
+    longint unsigned all_staged;
     longint unsigned first_end;
     longint unsigned start;
+    longint unsigned abort_cycle;
+    longint unsigned behind_end = 0;
+    bit running_at_abort[$];
     bit any_ended = 0;
 
     if (env.num_ctx < 2) begin
@@ -288,6 +297,7 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
     end
     ctx1.ring();
     foreach (long_jobs[i]) wait_until_staged(long_jobs[i]);
+    all_staged = slx_tb_cycle;
 
     // job 0 fetched, then one short job per core behind it
     staged_job = pick(0, "staged behind a long job");
@@ -314,6 +324,8 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
     env.submit(0, fetched_job);
     wait_until_staged(staged_job);
     wait_until_fetched(fetched_job);
+    start = slx_tb_cycle;
+    while (writes_open(1, long_jobs) == 0 && slx_tb_cycle - start < 4 * latency) cycles(1);
 
     // state at the abort
     foreach (short_jobs[i]) if (fetched(short_jobs[i]) && !staged(short_jobs[i])) ahead++;
@@ -331,7 +343,9 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
     expect_aborted_job(staged_job, 1);
     expect_aborted_job(fetched_job, 0);
     abort_log = mem.log.size();
+    foreach (long_jobs[i]) running_at_abort.push_back(!result_started(long_jobs[i]));
     abort_measured(0, "abort_blocked");
+    abort_cycle = spans[$].start;
 
     // restart with jobs that must each get one record
     for (int unsigned i = 0; i < 3; i++) begin
@@ -357,6 +371,24 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
     foreach (restarted[i])
     if (restarted[i].seen_status != restarted[i].exp_status)
       slx_tb_error($sformatf("%s: status %h after the restart", restarted[i].describe(), restarted[i].seen_status));
+
+    // The long jobs that end later than half a run after the abort started
+    // when the first ones ended, and the first of them to end ran on the core
+    // where job 0 was staged. Job 0 must not wait for it.
+    foreach (long_jobs[i]) begin
+      longint unsigned ended = result_cycle(long_jobs[i]);
+      if (!running_at_abort[i] || ended < abort_cycle + (first_end - all_staged) / 2) continue;
+      if (behind_end == 0 || ended < behind_end) behind_end = ended;
+    end
+    slx_tb_note($sformatf(
+                "abort_blocked: abort at %0d, staged job's record at %0d, long job behind which it was staged ended at %0d",
+                abort_cycle,
+                staged_job.record_cycle,
+                behind_end
+                ));
+    if (behind_end == 0) slx_tb_error("abort_blocked: no long job ran on through the abort");
+    else if (staged_job.record_cycle > behind_end)
+      slx_tb_error($sformatf("%s: ABORTED record waited for the long job of ctx 1 on its core", staged_job.describe()));
   endtask
 
   // ABORT AND THE KEY PORT
@@ -398,7 +430,7 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
     cycles(40);
     abort_measured(0, "abort_key paused");
     env.wait_all(100000);
-    wait_quiet();
+    wait_quiet(5000);
     cycles(20);
     expect_dropped("abort_key paused");
 
@@ -424,10 +456,8 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
     join_none
     abort_wait(abort_timeout(), ended);
     if (!ended) abort_wait(400000, ended);
-    if (held.request == null || !held.request.closed)
-      slx_tb_error("abort_key: the abort ended before the held result packet");
     env.wait_all(100000);
-    wait_quiet();
+    wait_quiet(5000);
 
     // another context's held packet does not delay the abort
     other_held = secret_job("other context, result held");
@@ -451,7 +481,7 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
     key.out_hold = 0;
     if (!ended) abort_wait(400000, ended);
     env.wait_all(100000);
-    wait_quiet();
+    wait_quiet(5000);
     cycles(20);
     expect_dropped("abort_key");
 

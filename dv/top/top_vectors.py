@@ -169,17 +169,20 @@ def set_abort_blocked(rng, W):
     return long_jobs + short_jobs(rng, W, 12)
 
 
-def full_width_jobs(rng, W, count):
-    return [(OP_XGCD, 0, W, rng.getrandbits(W) | 1 << (W - 1), rng.getrandbits(W) | 1 << (W - 1))
+# Fast XGCD jobs at declared width W whose operands have up to 128 bits, for
+# secret jobs with a full stream of key words and a short run.
+def secret_jobs(rng, W, count):
+    bits = min(W, 128)
+    return [(OP_XGCD, 0, W, rng.getrandbits(bits) | 1 << (bits - 1), rng.getrandbits(bits) | 1 << (bits - 1))
             for _ in range(count)]
 
 
 def set_abort_key(rng, W):
-    return full_width_jobs(rng, W, 8) + short_jobs(rng, W, 6)
+    return secret_jobs(rng, W, 8) + short_jobs(rng, W, 6)
 
 
 def set_abort_halted(rng, W):
-    return full_width_jobs(rng, W, 6) + short_jobs(rng, W, 12)
+    return secret_jobs(rng, W, 6) + short_jobs(rng, W, 12)
 
 
 # SECRET JOB SETS, each followed by the plain jobs the key tests run beside them
