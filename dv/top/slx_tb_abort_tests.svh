@@ -209,6 +209,9 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
     end
     if (value[1:0] != CTX_ACTIVE)
       slx_tb_error($sformatf("%s: ctx %0d in state %0d after ABORTING", spans[last].name, spans[last].ctx, value[1:0]));
+    if (!value[2] || value[31:16] != 0)
+      slx_tb_error($sformatf("%s: ctx %0d left ABORTING with %0d jobs without a record (status %h)", spans[last].name,
+                             spans[last].ctx, value[31:16], value));
     lite.read_ok(env.ctx[spans[last].ctx].addr(REG_CTX_CTRL), value);
     if (value[1]) slx_tb_error($sformatf("%s: CTX_CTRL.abort reads 1 after ABORTING", spans[last].name));
     key.aborting = 0;
@@ -425,7 +428,6 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
     env.submit(0, paused.job);
     other = secret_job("other context");
     env.submit(1, other.job);
-    env.submit(1, pick(0, "other context"));
     wait_sent(paused, total / 2);
     cycles(40);
     abort_measured(0, "abort_key paused");
@@ -458,6 +460,9 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
     if (!ended) abort_wait(400000, ended);
     env.wait_all(100000);
     wait_quiet(5000);
+    slx_tb_note($sformatf("abort_key: abort at %0d ended at %0d, held record at %0d, held packet ended at %0d",
+                          spans[$].start, spans[$].ended, held.job.record_cycle,
+                          held.request == null ? 0 : held.request.last_out));
 
     // another context's held packet does not delay the abort
     other_held = secret_job("other context, result held");
