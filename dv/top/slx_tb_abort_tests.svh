@@ -563,7 +563,7 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
         env.submit(c, pick(0, "beside a halted core"), 0);
       end
       for (int unsigned c = 0; c < used; c++) env.ctx[c].ring();
-      env.wait_all(200000);
+      env.wait_all(40000);
       lite.read(REG_DBG_CTRL, value, resp);
       if (resp != RESP_OKAY || !value[0] || value[5:4] != 0)
         slx_tb_error($sformatf("abort_halted: DBG_CTRL of core 0 answered %0d with %h", resp, value));
