@@ -47,9 +47,9 @@ fold and are not covered by the residue check.
 Failing checks
 --------------
 
-No check of ``make ci`` is known to fail. The mutant rows m01, m06 and m22
-pass on the equivalence proofs named in the proof column of the mutant
-table, and m04 on its waiver.
+Apart from the dispatch tests of the next section, no check of ``make ci``
+is known to fail. The mutant rows m01, m06 and m22 pass on the equivalence
+proofs named in the proof column of the mutant table, and m04 on its waiver.
 
 - ``make mutants`` takes the proof column as given and does not rerun the
   proofs. A change to ``slx_ctl`` or ``slx_chk`` that broke an equivalence
@@ -59,6 +59,34 @@ table, and m04 on its waiver.
   induction of eqy assumes that matched signals are always equal, and the
   registers that differ in these rows are equal only in some states.
 - m04 remains waived on reasoning alone, with no proof.
+
+Dispatch tests against the present ring and stage
+-------------------------------------------------
+
+``abort_blocked`` and ``abort_halted`` test the dispatch past halted cores
+and the abort of staged jobs, which the present ``slx_ring`` and
+``slx_stage`` do not yet have. They were run with ``dv/top/tests.list`` on
+the one-core and two-core W = 64 builds, where both fail as listed below,
+and were not run on the other builds with this RTL. Their checks are listed
+for every build because the cause does not depend on the build.
+
+- The ABORTED record of a job staged behind a long job of another context is
+  written only after that long job ends, because the slot waits for its
+  core. ``abort_blocked`` fails on this at W = 64 with one and two cores:
+  ``check:top_abort_blocked_c1_w64``, ``check:top_abort_blocked_c2_w64``,
+  ``check:top_abort_blocked_c1_w256``, ``check:top_abort_blocked_c2_w256``,
+  ``check:top_abort_blocked_c3_w512_x16``,
+  ``check:top_abort_blocked_c2_w1024``,
+  ``check:top_abort_blocked_c1_w2048_x16``.
+- An abort of a context whose jobs wait behind a halted core ends only after
+  the halt is released (11,040 cycles against a bound of 9,626 at one core),
+  and with two cores jobs of several contexts wait on the halted core 0.
+  ``abort_halted`` fails on this:
+  ``check:top_abort_halted_c1_w64``, ``check:top_abort_halted_c2_w64``,
+  ``check:top_abort_halted_c1_w256``, ``check:top_abort_halted_c2_w256``,
+  ``check:top_abort_halted_c3_w512_x16``,
+  ``check:top_abort_halted_c2_w1024``,
+  ``check:top_abort_halted_c1_w2048_x16``.
 
 Proofs not closed
 -----------------
