@@ -170,7 +170,8 @@ bound.
   full data, and the job queued behind it must end ABORTED. Last, the stream
   is held after the first word of a result of context 1, and an abort of
   context 0, whose secret job waits for words, must end while the stream is
-  still held, with ``S = 0``.
+  still held, with ``S = 0``. The test does not read the staging slot
+  storage, so the clearing of the aborted slots is not checked here.
 - ``abort_halted`` halts every core, fetches a secret job of context 1 and
   then three jobs of context 0, and aborts context 0. The abort must end
   within the bound while the halt is set, none of the three jobs may be
