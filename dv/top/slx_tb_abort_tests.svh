@@ -83,8 +83,11 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
 
   function bit staged(slx_tb_job job);
     int unsigned beats = job.operand_bytes() / 16;
-    return beats_read(job.a_addr, job.operand_bytes(), job.log_start) == beats &&
-        beats_read(job.b_addr, job.operand_bytes(), job.log_start) == beats;
+    return beats_read(
+        job.a_addr, job.operand_bytes(), job.log_start
+    ) == beats && beats_read(
+        job.b_addr, job.operand_bytes(), job.log_start
+    ) == beats;
   endfunction
 
   // Edge of the first result write address of the job, zero before it.
@@ -108,8 +111,7 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
     foreach (mem.b_q[i]) begin
       bit mine = mem.b_q[i].addr >= ring_low && mem.b_q[i].addr < ring_high;
       foreach (jobs[j])
-      if (mem.b_q[i].addr >= jobs[j].res_addr && mem.b_q[i].addr < jobs[j].res_addr + jobs[j].result_bytes())
-        mine = 1;
+      if (mem.b_q[i].addr >= jobs[j].res_addr && mem.b_q[i].addr < jobs[j].res_addr + jobs[j].result_bytes()) mine = 1;
       if (mine) count++;
     end
     foreach (mem.aw_q[i]) begin
@@ -124,7 +126,9 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
 
   task wait_until_fetched(slx_tb_job job, int unsigned timeout = 100000);
     longint unsigned start = slx_tb_cycle;
-    while (!fetched(job)) begin
+    while (!fetched(
+        job
+    )) begin
       if (slx_tb_cycle - start > timeout) begin
         slx_tb_error($sformatf("%s: descriptor not read after %0d cycles", job.describe(), timeout));
         return;
@@ -135,7 +139,9 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
 
   task wait_until_staged(slx_tb_job job, int unsigned timeout = 100000);
     longint unsigned start = slx_tb_cycle;
-    while (!staged(job)) begin
+    while (!staged(
+        job
+    )) begin
       if (slx_tb_cycle - start > timeout) begin
         slx_tb_error($sformatf("%s: operands not read after %0d cycles", job.describe(), timeout));
         return;
@@ -174,7 +180,7 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
   // Writes CTX_CTRL.abort and polls CTX_STATUS back to back until the context leaves ABORTING.
   task abort_start(int unsigned c, string name);
     abort_span_t span;
-    key.aborting = 1;
+    key.aborting  = 1;
     key.abort_ctx = c;
     lite.write_ok(env.ctx[c].addr(REG_CTX_CTRL), 32'h0000_0103);
     span.name = name;
@@ -203,18 +209,24 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
     end
     lite.max_delay = saved;
     if (!ended) begin
-      slx_tb_note($sformatf("%s: ctx %0d still ABORTING %0d cycles after the abort write", spans[last].name,
-                            spans[last].ctx, timeout));
+      slx_tb_note(
+          $sformatf(
+          "%s: ctx %0d still ABORTING %0d cycles after the abort write", spans[last].name, spans[last].ctx, timeout));
       return;
     end
     if (value[1:0] != CTX_ACTIVE)
       slx_tb_error($sformatf("%s: ctx %0d in state %0d after ABORTING", spans[last].name, spans[last].ctx, value[1:0]));
     if (!value[2] || value[31:16] != 0)
-      slx_tb_error($sformatf("%s: ctx %0d left ABORTING with %0d jobs without a record (status %h)", spans[last].name,
-                             spans[last].ctx, value[31:16], value));
+      slx_tb_error($sformatf(
+                   "%s: ctx %0d left ABORTING with %0d jobs without a record (status %h)",
+                   spans[last].name,
+                   spans[last].ctx,
+                   value[31:16],
+                   value
+                   ));
     lite.read_ok(env.ctx[spans[last].ctx].addr(REG_CTX_CTRL), value);
     if (value[1]) slx_tb_error($sformatf("%s: CTX_CTRL.abort reads 1 after ABORTING", spans[last].name));
-    key.aborting = 0;
+    key.aborting  = 0;
     key.abort_ctx = -1;
   endtask
 
@@ -245,9 +257,13 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
       $display("SLX_ABORT %s W %0d cores %0d contexts %0d cycles %0d bound %0d", spans[i].name, env.build_width,
                env.num_cores, env.num_ctx, spans[i].ended == 0 ? -1 : int'(spans[i].ended - spans[i].start), bound);
       if (spans[i].ended == 0 || spans[i].last_aborting > spans[i].start + bound)
-        slx_tb_error($sformatf("%s: ctx %0d read ABORTING %0d cycles after the abort write, bound %0d", spans[i].name,
-                               spans[i].ctx, spans[i].ended == 0 ? finish - spans[i].start :
-                                   spans[i].last_aborting - spans[i].start, bound));
+        slx_tb_error($sformatf(
+                     "%s: ctx %0d read ABORTING %0d cycles after the abort write, bound %0d",
+                     spans[i].name,
+                     spans[i].ctx,
+                     spans[i].ended == 0 ? finish - spans[i].start : spans[i].last_aborting - spans[i].start,
+                     bound
+                     ));
     end
   endfunction
 
@@ -322,7 +338,7 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
       foreach (long_jobs[i]) if (result_started(long_jobs[i])) any_ended = 1;
       cycles(1);
     end
-    first_end = slx_tb_cycle;
+    first_end   = slx_tb_cycle;
     fetched_job = pick(0, "fetched behind the other context");
     env.submit(0, fetched_job);
     wait_until_staged(staged_job);
@@ -363,17 +379,25 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
     env.finish();
 
     // no aborted job ran
-    if (mem.touched(staged_job.res_addr, staged_job.fill_bytes, abort_log) ||
-        mem.touched(staged_job.a_addr, staged_job.operand_bytes(), abort_log) ||
-        mem.touched(staged_job.b_addr, staged_job.operand_bytes(), abort_log))
+    if (mem.touched(
+            staged_job.res_addr, staged_job.fill_bytes, abort_log
+        ) || mem.touched(
+            staged_job.a_addr, staged_job.operand_bytes(), abort_log
+        ) || mem.touched(
+            staged_job.b_addr, staged_job.operand_bytes(), abort_log
+        ))
       slx_tb_error($sformatf("%s: buffers accessed after the abort", staged_job.describe()));
-    if (mem.touched(fetched_job.a_addr, fetched_job.operand_bytes()) ||
-        mem.touched(fetched_job.b_addr, fetched_job.operand_bytes()) ||
-        mem.touched(fetched_job.res_addr, fetched_job.fill_bytes))
+    if (mem.touched(
+            fetched_job.a_addr, fetched_job.operand_bytes()
+        ) || mem.touched(
+            fetched_job.b_addr, fetched_job.operand_bytes()
+        ) || mem.touched(
+            fetched_job.res_addr, fetched_job.fill_bytes
+        ))
       slx_tb_error($sformatf("%s: buffers accessed", fetched_job.describe()));
     foreach (restarted[i])
-    if (restarted[i].seen_status != restarted[i].exp_status)
-      slx_tb_error($sformatf("%s: status %h after the restart", restarted[i].describe(), restarted[i].seen_status));
+      if (restarted[i].seen_status != restarted[i].exp_status)
+        slx_tb_error($sformatf("%s: status %h after the restart", restarted[i].describe(), restarted[i].seen_status));
 
     // The long jobs that end later than half a run after the abort started
     // when the first ones ended, and the first of them to end ran on the core
@@ -460,9 +484,13 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
     if (!ended) abort_wait(400000, ended);
     env.wait_all(100000);
     wait_quiet(5000);
-    slx_tb_note($sformatf("abort_key: abort at %0d ended at %0d, held record at %0d, held packet ended at %0d",
-                          spans[$].start, spans[$].ended, held.job.record_cycle,
-                          held.request == null ? 0 : held.request.last_out));
+    slx_tb_note($sformatf(
+                "abort_key: abort at %0d ended at %0d, held record at %0d, held packet ended at %0d",
+                spans[$].start,
+                spans[$].ended,
+                held.job.record_cycle,
+                held.request == null ? 0 : held.request.last_out
+                ));
 
     // another context's held packet does not delay the abort
     other_held = secret_job("other context, result held");
@@ -543,8 +571,7 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
         slx_tb_error($sformatf("abort_halted: DBG_CTRL answered %0d with %h after the abort", resp, value));
       while (env.ctx[0].pending.size() != 0 && slx_tb_cycle - spans[$].start < abort_timeout()) cycles(50);
       if (env.ctx[0].pending.size() != 0) slx_tb_error("abort_halted: records of ctx 0 missing while halted");
-      if (blocked.request != null)
-        slx_tb_error("abort_halted: the secret job was staged before the halt was released");
+      if (blocked.request != null) slx_tb_error("abort_halted: the secret job was staged before the halt was released");
     end
 
     // the secret job runs once the halt is released
@@ -606,10 +633,10 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
     end
     log_start = mem.log.size();
     for (int unsigned c = 0; c < contexts_used; c++)
-    for (int unsigned i = 0; i < posted[c]; i++) env.submit(c, pick(0, "backlog"), 0);
+      for (int unsigned i = 0; i < posted[c]; i++) env.submit(c, pick(0, "backlog"), 0);
     lite.max_delay = 0;
     for (int unsigned c = 0; c < contexts_used; c++) env.ctx[c].ring();
-    last_doorbell = lite.write_cycle;
+    last_doorbell  = lite.write_cycle;
     lite.max_delay = 2;
     env.finish(1000000);
 
@@ -632,13 +659,16 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
       if (fetched_count[fetch_order[i]] >= posted[fetch_order[i]]) break;
     end
     if (fetch_order.size() <= first || last < first + total_weight) begin
-      slx_tb_error($sformatf("weights: window of %0d fetches after the first round is shorter than a round of %0d",
-                             last < first ? 0 : last - first + 1, total_weight));
+      slx_tb_error($sformatf(
+                   "weights: window of %0d fetches after the first round is shorter than a round of %0d",
+                   last < first ? 0 : last - first + 1,
+                   total_weight
+                   ));
       return;
     end
 
     // every stretch of the window
-    for (int unsigned from = first; from <= last; from++) begin
+    for (int unsigned from = first; from <= last; from ++) begin
       int unsigned count[CtxMax];
       foreach (count[c]) count[c] = 0;
       for (int unsigned to = from; to <= last; to++) begin

@@ -266,13 +266,13 @@ class slx_tb_key;
   endfunction
 
   function void drive_idle();
-    vif.req_ready = 1'b0;
-    vif.in_valid  = 1'b0;
-    vif.in_id     = '0;
-    vif.in_data   = '0;
-    vif.in_last   = 1'b0;
-    vif.in_error  = 1'b0;
-    vif.out_ready = 1'b0;
+    vif.req_ready  = 1'b0;
+    vif.in_valid   = 1'b0;
+    vif.in_id      = '0;
+    vif.in_data    = '0;
+    vif.in_last    = 1'b0;
+    vif.in_error   = 1'b0;
+    vif.out_ready  = 1'b0;
     out_ready_last = 1'b0;
   endfunction
 
@@ -513,7 +513,7 @@ class slx_tb_key;
   endfunction
 
   function void drive();
-    vif.out_ready = !out_hold && !rng.chance(out_stall);
+    vif.out_ready  = !out_hold && !rng.chance(out_stall);
     out_ready_last = vif.out_ready;
     present_stale();
     if (!in_driven) choose_word();
