@@ -317,8 +317,8 @@ work with one core and with two.
        dropped, abort of a constant-time job held on a halted core after one
        step, lock set after two steps of another
      - No record while halted. The strap drop resumes every core and clears
-       the halt bits. The aborted job ends ABORTED within 2,000 cycles plus
-       the drain time, and the lock releases the halted core.
+       the halt bits. The aborted job ends ABORTED within the abort bound,
+       and the lock releases the halted core.
    * - debug_reset
      - Halt, reset, a debug read and write presented in the first cycle after
        the release, then four rounds of strap pulses in mid job, two of them
@@ -399,6 +399,27 @@ cover races at the register port:
   performed. The bit must read 1 after the write in the last two cases and
   0 in the first.
 
+Three more cases cover dispatch and abort. The stand-in can hold one staged
+job behind the running one on each core and cancels it when its context
+aborts, as ``slx_stage`` does.
+
+- ``abort_blocked`` fills both cores with long jobs of one context, one job
+  of a second context staged behind them and the fetch buffer with two more
+  of each, the second context's last. Its abort must end within 400 cycles
+  while no job of the first context completes, with three ABORTED records
+  and exactly one cancel. New jobs of the restarted context then each get one
+  record, and no aborted job is dispatched.
+- ``abort_halted`` halts every core with a secret job first in fetch order.
+  Nothing is dispatched, the abort of the other context ends within 400
+  cycles during the halt, and the secret job completes after the release.
+  With core 0 alone halted, three contexts complete on core 1 and core 0
+  gets no dispatch. A monitor fails any offer to a core whose halt bit was
+  set in the cycle of the pick.
+- ``weights`` posts ``24*w`` jobs on each of four contexts with weights 1 to
+  4 during the sweep. Up to the last fetch of the first context to run out,
+  every window of 40 fetches, and of 40 dispatches, must give each context
+  ``n_c`` with ``|n_c - 40*w_c/10| < w_c``.
+
 Coverage
 --------
 
@@ -412,10 +433,11 @@ anything, each script adds the runs it will start to
 counting off for ``dv/`` and ``formal/``, because the testbench counters only
 slow the runs. Covergroups are not affected by it.
 
-``make ci`` runs the tests once in this way and then the recorded check
-``coverage`` (``scripts/coverage.sh``). ``make coverage`` runs the same two
-steps on its own and prints the figures. ``make test`` builds without
-coverage, and the mutant runner still takes its commands from its dry run.
+``make ci`` runs the unit, core and top-level tests once in this way and
+then the recorded check ``coverage`` (``scripts/coverage.sh``). ``make
+coverage`` runs the same two steps on its own and prints the figures.
+``make test`` builds without coverage, and the mutant runner still takes its
+commands from its dry run.
 
 The check merges the data files with ``verilator_coverage`` and counts:
 
@@ -462,10 +484,12 @@ slx_ring_flow_cg    unit_ring            descriptor fetch and dispatch stalled a
                                          pointer, record error
 slx_ring_error_cg   unit_ring            each descriptor check status and ABORTED on the error path,
                                          error path stalled
-slx_stage_job_cg    unit_stage           staged status (DONE, ZERO_OPERAND, RANGE_ERROR, READ_ERROR)
-                                         crossed with the opcode, common power crossed with swap
+slx_stage_job_cg    unit_stage           staged status (DONE, ZERO_OPERAND, RANGE_ERROR, READ_ERROR,
+                                         KEY_ERROR) crossed with the opcode, common power crossed with
+                                         swap
 slx_stage_flow_cg   unit_stage           dispatch and operand read stalled and taken, staged job held,
-                                         abort, abort with a read pending, release
+                                         abort, abort with a read pending, release, cancel stalled and
+                                         taken, key request waiting and granted
 slx_dma_axi_cg      unit_dma             each R response on a middle and a last beat, each B response,
                                          AR, AW and W stalls
 slx_dma_grant_cg    unit_dma             a request taken from each read client
@@ -550,10 +574,10 @@ bezout_w16                  run8 at W = 16                                smtbmc
                                                                           1-induction
 termination case0 to case7  a or b is zero within N_ct(8) = 14 updates,   abc bmc3        20           2 to 5 min    PASS
                             with no hold before it (W = 8)                                             per case
-ct valid, errors            Two cores in constant-time mode on different  abc bmc3        104          85 min        PASS
-                            operands take, finish and release in the                                   (errors)      (errors)
-                            same cycles, and the first result comes by
-                            step 102 (W = 8)
+ct valid, errors            Two cores in constant-time mode on different  abc bmc3        104          60 min        PASS
+                            operands take, finish and release in the                                   (valid),
+                            same cycles, and the first result comes by                                 85 min
+                            step 102 (W = 8)                                                           (errors)
 ==========================  ============================================  ==============  ===========  ============  =========
 
 The run proof is made inductive by run invariants in ``slx_fv_loop``. The
@@ -619,8 +643,10 @@ The constant-time proof leaves the arithmetic to the proofs above:
   then and clears a halt or step one cycle after the permission drops.
 
 The errors task allows ST_DONE in both copies, so its pass covers every
-trace of the valid task as well. On the RTL with the debug unit only the
-errors task was run to its depth.
+trace of the valid task as well. On the RTL with the debug unit both tasks
+were run to depth 104 and passed. The valid task ran alone on a core of its
+own, on the RTL of commit 5907d07, in 3,586 s (3,389 s of CPU), with
+``sby -f ct.sby valid`` under a hard limit of 150 minutes.
 
 Ordering proofs
 ---------------
@@ -638,9 +664,12 @@ handshake rules by assumptions.
   context and sequence number, so a record read from the wrong entry is seen.
 - ``order_ring`` drives ``slx_ring`` with one core. Software posts
   descriptors into free slots, the read DMA returns four beats per request in
-  order, and a descriptor is valid or invalid at random. The core, the error
-  path and the completion writer each answer within 2 cycles, and a notice
-  or failed record arrives only for a job that was taken.
+  order, and a descriptor is valid or invalid at random. The core may stay
+  busy for ever and its halt bit is free. Its stage takes an offer in the
+  cycle it is made, as a free stage slot does. The read DMA and the error
+  path answer within 2 cycles, the completion writer does so only for a
+  context that is aborting, and a notice or failed record arrives only for a
+  job that was taken.
 
 The properties sit in ``formal/slx_fv_order_cpl_props.sv`` and
 ``formal/slx_fv_order_ring_props.sv``. Each is written as an immediate
@@ -659,21 +688,23 @@ Payload and drain               order_cpl   Each record carries its own tag, and
 PopInOrder                      order_ring  Descriptors leave the fetch buffer in sequence
                                             order per context
 PopReserved                     order_ring  Each one has a reserved slot without a record
-AbortEnds                       order_ring  ABORTING lasts under 36 cycles (1,024 in
-                                            simulation), not reached at depth 24
+AbortEnds                       order_ring  ABORTING lasts under 37 cycles (1,024 in
+                                            simulation), reached only by
+                                            ``order_ring_deep``
 ==============================  ==========  =================================================
 
 The payload and drain checks need the producer model, so they exist only in
 the harness. The unit tests bind the SVA form with the loose simulation
 bounds, because their partners stall for longer than the proof allows.
 
-==============  ================  ======  ==============================  ===============
-Proof file      Engine            Depth   Result                          Target
-==============  ================  ======  ==============================  ===============
-order_cpl       abc bmc3          13      PASS in 19 s                    ``formal-ci``
-order_ring      abc bmc3          24      PASS in 58 s                    ``formal-ci``
-order_pdr       abc pdr           none    TIMEOUT after 30 min per task   ``formal``
-==============  ================  ======  ==============================  ===============
+===============  ================  ======  ==============================  ===============
+Proof file       Engine            Depth   Result                          Target
+===============  ================  ======  ==============================  ===============
+order_cpl        abc bmc3          13      PASS in 19 s                    ``formal-ci``
+order_ring       smtbmc yices      16      PASS in 104 s                   ``formal-ci``
+order_ring_deep  smtbmc yices      50      not finished                    ``formal``
+order_pdr        abc pdr           none    TIMEOUT, see known issues       ``formal``
+===============  ================  ======  ==============================  ===============
 
 Times are wall-clock for ``make formal-ci`` on one core of the build
 machine. ``make ci`` runs ``make formal-ci``, which also holds the ring
@@ -696,8 +727,13 @@ A row that no check kills passes only with an equivalence proof in the
 proof column or a reason in the waiver column:
 
 - m04 (``slx_cpl``) is the one waiver, on reasoning that the table gives.
-- m01, m06 and m22 are proved equivalent to the RTL. ``make mutants`` takes
-  the proof column as given, and ``make mutant-proofs`` reruns the proofs.
+- m01, m06 and m22 are proved equivalent to the RTL. ``make ci`` runs each
+  proof as a check of its own (``mutant_proof_m01`` and so on, from
+  ``make mutant-proofs``) before ``make mutants``, and a survivor with a
+  proof passes only when its proof passed in the same run. ``make mutants``
+  alone runs the proof of such a row itself. A change to ``slx_ctl`` or
+  ``slx_chk`` that breaks an equivalence therefore fails both the proof
+  check and the row.
 
 Each proof is a miter of the unit against its mutated copy, with the two
 driven by the same free inputs and every output compared in every cycle.
