@@ -47,10 +47,10 @@ fold and are not covered by the residue check.
 Failing checks
 --------------
 
-No check of ``make ci`` is known to fail. The mutant rows m01, m06 and m22
-pass on the SymbiYosys equivalence proofs that ``make ci`` runs as the checks
-``mutant_proof_m01``, ``mutant_proof_m06`` and ``mutant_proof_m22``, and m04
-on its waiver.
+Apart from the failures named below, no check of ``make ci`` is known to
+fail. The mutant rows m01, m06 and m22 pass on the SymbiYosys equivalence
+proofs that ``make ci`` runs as the checks ``mutant_proof_m01``,
+``mutant_proof_m06`` and ``mutant_proof_m22``, and m04 on its waiver.
 
 - m04 remains waived on reasoning alone, with no proof.
 - A cancelled secret job whose key request was accepted gets no result
@@ -65,33 +65,21 @@ on its waiver.
   ``slx_key``. The other staging, abort and key tests run there at W = 64
   pass.
 
-Dispatch tests against the present ring and stage
--------------------------------------------------
+Abort test of the key port
+--------------------------
 
-``abort_blocked`` and ``abort_halted`` test the dispatch past halted cores
-and the abort of staged jobs, which the present ``slx_ring`` and
-``slx_stage`` do not yet have. They were run with ``dv/top/tests.list`` on
-the one-core and two-core W = 64 builds, where both fail as listed below,
-and were not run on the other builds with this RTL. Their checks are listed
-for every build because the cause does not depend on the build.
-
-- The ABORTED record of a job staged behind a long job of another context is
-  written only after that long job ends, because the slot waits for its
-  core. ``abort_blocked`` fails on this at W = 64 with one and two cores:
-  ``check:top_abort_blocked_c1_w64``, ``check:top_abort_blocked_c2_w64``,
-  ``check:top_abort_blocked_c1_w256``, ``check:top_abort_blocked_c2_w256``,
-  ``check:top_abort_blocked_c3_w512_x16``,
-  ``check:top_abort_blocked_c2_w1024``,
-  ``check:top_abort_blocked_c1_w2048_x16``.
-- An abort of a context whose jobs wait behind a halted core ends only after
-  the halt is released (11,040 cycles against a bound of 9,626 at one core),
-  and with two cores jobs of several contexts wait on the halted core 0.
-  ``abort_halted`` fails on this:
-  ``check:top_abort_halted_c1_w64``, ``check:top_abort_halted_c2_w64``,
-  ``check:top_abort_halted_c1_w256``, ``check:top_abort_halted_c2_w256``,
-  ``check:top_abort_halted_c3_w512_x16``,
-  ``check:top_abort_halted_c2_w1024``,
-  ``check:top_abort_halted_c1_w2048_x16``.
+``abort_key`` aborts staged secret jobs and waits for their ABORTED result
+packets, so it fails on the missing packet of a cancelled secret job given
+under Failing checks. With two cores at W = 64 the key port stays open with
+three request IDs that never get a packet, and with one core the run stops on
+the ``IdBound`` assertion of ``slx_key``. The same test failed in this way on
+trial builds of the same ring, stage and completion changes at W = 256, 512
+and 1,024. It was not run at W = 2,048 on this RTL, and its check is listed
+for every build because the cause does not depend on the build:
+``check:top_abort_key_c1_w64``, ``check:top_abort_key_c2_w64``,
+``check:top_abort_key_c1_w256``, ``check:top_abort_key_c2_w256``,
+``check:top_abort_key_c3_w512_x16``, ``check:top_abort_key_c2_w1024``,
+``check:top_abort_key_c1_w2048_x16``.
 
 Proofs not closed
 -----------------
