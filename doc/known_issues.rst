@@ -47,10 +47,10 @@ fold and are not covered by the residue check.
 Failing checks
 --------------
 
-No check of ``make ci`` is known to fail. The mutant rows m01, m06 and m22
-pass on the SymbiYosys equivalence proofs that ``make ci`` runs as the checks
-``mutant_proof_m01``, ``mutant_proof_m06`` and ``mutant_proof_m22``, and m04
-on its waiver.
+Apart from the failures named below, no check of ``make ci`` is known to
+fail. The mutant rows m01, m06 and m22 pass on the SymbiYosys equivalence
+proofs that ``make ci`` runs as the checks ``mutant_proof_m01``,
+``mutant_proof_m06`` and ``mutant_proof_m22``, and m04 on its waiver.
 
 - m04 remains waived on reasoning alone, with no proof.
 - A cancelled secret job whose key request was accepted gets no result
@@ -68,6 +68,22 @@ on its waiver.
   request IDs without a packet, ``check:top_key_abort_c1_w64`` on the
   ``IdBound`` assertion after the key port stays busy). The debug part of
   ``key_debug`` passes in both builds.
+
+Abort test of the key port
+--------------------------
+
+``abort_key`` aborts staged secret jobs and waits for their ABORTED result
+packets, so it fails on the missing packet of a cancelled secret job given
+under Failing checks. With two cores at W = 64 the key port stays open with
+three request IDs that never get a packet, and with one core the run stops on
+the ``IdBound`` assertion of ``slx_key``. The same test failed in this way on
+trial builds of the same ring, stage and completion changes at W = 256, 512
+and 1,024. It was not run at W = 2,048 on this RTL, and its check is listed
+for every build because the cause does not depend on the build:
+``check:top_abort_key_c1_w64``, ``check:top_abort_key_c2_w64``,
+``check:top_abort_key_c1_w256``, ``check:top_abort_key_c2_w256``,
+``check:top_abort_key_c3_w512_x16``, ``check:top_abort_key_c2_w1024``,
+``check:top_abort_key_c1_w2048_x16``.
 
 Proofs not closed
 -----------------
