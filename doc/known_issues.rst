@@ -47,10 +47,10 @@ fold and are not covered by the residue check.
 Failing checks
 --------------
 
-No check of ``make ci`` is known to fail. The mutant rows m01, m06 and m22
-pass on the SymbiYosys equivalence proofs that ``make ci`` runs as the checks
-``mutant_proof_m01``, ``mutant_proof_m06`` and ``mutant_proof_m22``, and m04
-on its waiver.
+Apart from the failures named below, no check of ``make ci`` is known to
+fail. The mutant rows m01, m06 and m22 pass on the SymbiYosys equivalence
+proofs that ``make ci`` runs as the checks ``mutant_proof_m01``,
+``mutant_proof_m06`` and ``mutant_proof_m22``, and m04 on its waiver.
 
 - m04 remains waived on reasoning alone, with no proof.
 - A cancelled secret job whose key request was accepted gets no result
@@ -63,13 +63,33 @@ on its waiver.
   fail on this at two cores and W = 64 (request IDs without a packet), and
   ``key_stale`` at one core stops on the ``IdBound`` assertion of
   ``slx_key``. The other staging, abort and key tests run there at W = 64
-  pass.
+  pass. The one-core W = 64 build of that trial fails the same way
+  (``check:top_key_debug_c1_w64`` and ``check:top_key_result_id_c1_w64`` on
+  request IDs without a packet, ``check:top_key_abort_c1_w64`` on the
+  ``IdBound`` assertion after the key port stays busy). The debug part of
+  ``key_debug`` passes in both builds.
 - ``check:top_zeroize_c1_w64``, ``check:top_zeroize_c2_w64``,
   ``check:top_zeroize_c1_w256`` and ``check:top_zeroize_c2_w256``: the
   secret job that ``zeroize`` aborts while it waits for key words is
   cancelled from its staging slot and gets no result packet, the case above.
   Its record reads ABORTED and every slot checked is clear, and the test
   fails at its end on the request ID without a packet.
+
+Abort test of the key port
+--------------------------
+
+``abort_key`` aborts staged secret jobs and waits for their ABORTED result
+packets, so it fails on the missing packet of a cancelled secret job given
+under Failing checks. With two cores at W = 64 the key port stays open with
+three request IDs that never get a packet, and with one core the run stops on
+the ``IdBound`` assertion of ``slx_key``. The same test failed in this way on
+trial builds of the same ring, stage and completion changes at W = 256, 512
+and 1,024. It was not run at W = 2,048 on this RTL, and its check is listed
+for every build because the cause does not depend on the build:
+``check:top_abort_key_c1_w64``, ``check:top_abort_key_c2_w64``,
+``check:top_abort_key_c1_w256``, ``check:top_abort_key_c2_w256``,
+``check:top_abort_key_c3_w512_x16``, ``check:top_abort_key_c2_w1024``,
+``check:top_abort_key_c1_w2048_x16``.
 
 Proofs not closed
 -----------------
@@ -123,9 +143,10 @@ before the ring step, which adds about a minute).
   yices on the loaded machine, and a depth-20 run was stopped after 7
   minutes at step 19, so the CI run was cut to 16.
 - ``check:formal_order_ring_deep``: the same harness at depth 50, which
-  reaches the longest abort, has not finished. On the loaded machine smtbmc
-  took about a minute per step near step 18, so the run needs well over an
-  hour, and it is in ``make formal`` only.
+  reaches the longest abort, has not finished. A run with smtbmc yices on
+  one core of the loaded machine passed steps 0 to 21 and was stopped after
+  40 minutes, with step 22 still with the solver after 10 minutes. It is in
+  ``make formal`` only.
 - The abort bound of the interface specification is worked out by reading
   ``slx_ring``, ``slx_stage``, ``slx_cpl`` and ``slx_dma``, counting each burst
   that can be answered before the last record of the context as one memory
