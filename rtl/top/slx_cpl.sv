@@ -180,6 +180,32 @@ module slx_cpl #(
 
   assign clear_done_o = clear_done;
 
+  // CANCELLED KEY REQUESTS
+  // A secret job cancelled from staging after its key request was granted
+  // still owes the key manager a status-only packet. It waits here for the
+  // status queue, and the error path takes no second such job until it has left.
+  logic cancel_packet;
+  logic cancel_packet_q;
+  logic cancel_take;
+  slot_info_t cancel_info;
+  slot_info_t cancel_info_q;
+  logic [FieldBeatBits-1:0] cancel_beats;
+
+  assign cancel_packet = err_job_i.secret && err_job_i.key_valid;
+  assign cancel_beats  = FieldBeatBits'((13'(err_job_i.width) + 13'd129) >> 7);
+
+  always_comb begin
+    cancel_info = '0;
+    cancel_info.key_id_valid = 1'b1;
+    cancel_info.key_id = err_job_i.key_id;
+    cancel_info.key_status = err_job_i.status;
+    cancel_info.key_words = PacketBits'(1);
+    if (err_job_i.ct) begin
+      cancel_info.key_words = (err_job_i.opcode != OP_INV) ? PacketBits'(6 * cancel_beats) :
+                                                             PacketBits'(2 * cancel_beats);
+    end
+  end
+
   // KEY DRAIN
   slx_cpl_key #(
       .W        (W),
@@ -193,6 +219,9 @@ module slx_cpl #(
       .packet_valid_i(packet_valid),
       .packet_info_i (packet_info),
       .packet_take_o (packet_take),
+      .cancel_valid_i(cancel_packet_q),
+      .cancel_info_i (cancel_info_q),
+      .cancel_take_o (cancel_take),
       .start_o       (key_start),
       .pick_o        (key_pick),
       .end_o         (key_end),
@@ -239,7 +268,8 @@ module slx_cpl #(
       .index_o  (nowrite_core)
   );
 
-  assign err_ready_o = clear_done && !done_result && (prefer_err_q || !nowrite_found);
+  assign err_ready_o = clear_done && !done_result && (prefer_err_q || !nowrite_found) &&
+                       !(cancel_packet && cancel_packet_q);
   assign err_take = err_valid_i && err_ready_o;
   assign nowrite_take = nowrite_found && !done_result && !err_take;
 
@@ -264,12 +294,19 @@ module slx_cpl #(
       nowrite_last_q <= CoreIdxBits'(NUM_CORES - 1);
       prefer_err_q <= 1'b0;
       in_valid_q <= 1'b0;
+      cancel_packet_q <= 1'b0;
     end else begin
+      if (err_take && cancel_packet) cancel_packet_q <= 1'b1;
+      else if (cancel_take) cancel_packet_q <= 1'b0;
       if (nowrite_take) nowrite_last_q <= nowrite_core;
       if (err_take) prefer_err_q <= 1'b0;
       else if (nowrite_take) prefer_err_q <= 1'b1;
       in_valid_q <= done_result || err_take || nowrite_take;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (err_take && cancel_packet) cancel_info_q <= cancel_info;
   end
 
   always_ff @(posedge clk_i) begin
@@ -523,6 +560,8 @@ module slx_cpl #(
   `SLX_ASSERT(ErrorContextInRange, !err_valid_i || 32'(err_job_i.ctx) < NUM_CTX, clk_i, rst_ni)
   `SLX_ASSERT_HANDSHAKE(ErrorJobStable, err_valid_i, err_ready_o, err_job_i, clk_i, rst_ni)
   `SLX_ASSERT(QuietUntilSwept, clear_done || !err_ready_o, clk_i, 1'b1)
+  `SLX_ASSERT(CancelPacketAborted, !(err_take && cancel_packet) || err_job_i.status == ST_ABORTED,
+              clk_i, rst_ni)
 `endif
 
 endmodule

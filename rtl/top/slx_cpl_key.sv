@@ -19,6 +19,9 @@ module slx_cpl_key #(
     input  logic                    [NUM_CORES-1:0] packet_valid_i,
     input  slx_cpl_pkg::slot_info_t [NUM_CORES-1:0] packet_info_i,
     output logic                    [NUM_CORES-1:0] packet_take_o,
+    input  logic                                    cancel_valid_i,  // cancelled staged job
+    input  slx_cpl_pkg::slot_info_t                 cancel_info_i,
+    output logic                                    cancel_take_o,
 
     // slot moves and RAM reads
     output logic                                                    start_o,
@@ -64,10 +67,17 @@ module slx_cpl_key #(
   // STATUS PACKETS
   // Packets of ABORTED jobs hold no slot and wait here. Each carries a key ID
   // that slx_key keeps in use until the packet has passed, so the queue never
-  // holds more than KeyIds of them.
-  logic [CoreIdxBits-1:0] packet_last_q;
-  logic [CoreIdxBits-1:0] packet_pick;
+  // holds more than KeyIds of them. The last source is a job cancelled from
+  // staging after its key request was granted.
+  localparam int unsigned Sources = NUM_CORES + 1;
+  localparam int unsigned SourceBits = $clog2(Sources);
+
+  logic [Sources-1:0] packet_request;
+  slot_info_t [Sources-1:0] packet_source;
+  logic [SourceBits-1:0] packet_last_q;
+  logic [SourceBits-1:0] packet_pick;
   logic packet_found;
+  logic [Sources-1:0] packet_take;
   logic queue_push;
   logic queue_ready;
   logic queue_valid;
@@ -79,16 +89,19 @@ module slx_cpl_key #(
   slot_info_t packet_info;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  assign packet_request = {cancel_valid_i, packet_valid_i};
+  assign packet_source  = {cancel_info_i, packet_info_i};
+
   slx_rr_pick #(
-      .N(NUM_CORES)
+      .N(Sources)
   ) u_packet_pick (
-      .request_i(packet_valid_i),
+      .request_i(packet_request),
       .last_i   (packet_last_q),
       .found_o  (packet_found),
       .index_o  (packet_pick)
   );
 
-  assign packet_info = packet_info_i[packet_pick];
+  assign packet_info = packet_source[packet_pick];
   assign queue_push = packet_found && queue_ready;
   assign queue_in = '{
           id: packet_info.key_id,
@@ -97,12 +110,15 @@ module slx_cpl_key #(
       };
 
   always_comb begin
-    packet_take_o = '0;
-    packet_take_o[packet_pick] = queue_push;
+    packet_take = '0;
+    packet_take[packet_pick] = queue_push;
   end
 
+  assign packet_take_o = packet_take[NUM_CORES-1:0];
+  assign cancel_take_o = packet_take[NUM_CORES];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) packet_last_q <= CoreIdxBits'(NUM_CORES - 1);
+    if (!rst_ni) packet_last_q <= SourceBits'(Sources - 1);
     else if (queue_push) packet_last_q <= packet_pick;
   end
 

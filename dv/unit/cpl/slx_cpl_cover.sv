@@ -56,6 +56,12 @@ module slx_cpl_cover
       bins reserved_set = {ST_RESERVED_SET};
       bins desc_error = {ST_DESC_ERROR};
     }
+    cancel_key: coverpoint err_job_i.key_valid iff (err_valid_i && err_ready_o &&
+                                                    err_job_i.status == ST_ABORTED &&
+                                                    err_job_i.secret) {
+      bins not_granted = {1'b0};
+      bins granted = {1'b1};
+    }
     key_word: coverpoint {key_valid_o, key_ready_i} {
       bins stalled = {2'b10};
       bins taken = {2'b11};
@@ -65,6 +71,7 @@ module slx_cpl_cover
       bins not_invertible = {ST_NOT_INVERTIBLE};
       bins zero_operand = {ST_ZERO_OPERAND};
       bins fault = {ST_FAULT};
+      bins aborted = {ST_ABORTED};
     }
     write_error: coverpoint wr_done_i.error iff (wr_done_valid_i);
     record_error: coverpoint record_error_valid_o;

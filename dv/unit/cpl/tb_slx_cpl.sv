@@ -195,6 +195,8 @@ module tb_slx_cpl;
   int unsigned key_job[KeyIds];
   int unsigned key_count[KeyIds];
   int unsigned key_packets = 0;
+  int unsigned cancel_keys = 0;  // cancelled staged jobs with a key ID
+  int unsigned cancel_packets = 0;
   int unsigned err_queue[$];
 
   function automatic void new_job(input int unsigned c);
@@ -224,6 +226,7 @@ module tb_slx_cpl;
                      (pick == 4) ? ST_DESC_ERROR : ST_ABORTED;
       j.status = j.job.status;
       j.write_data = 0;
+      if (j.status == ST_ABORTED && chance(40)) j.job.secret = 1'b1;
     end else begin
       pick = range(0, 19);
       j.status = (pick < 12) ? ST_DONE : (pick < 14) ? ST_NOT_INVERTIBLE :
@@ -252,19 +255,22 @@ module tb_slx_cpl;
           RESP_SLVERR : RESP_DECERR;
     end
 
-    // A secret job on the core path takes a free key ID, or runs as an open one.
-    if (j.job.secret && !j.error_path) begin
+    // A secret job on the core path takes a free key ID, or runs as an open
+    // one. An ABORTED secret job on the error path was cancelled from staging,
+    // with or without a granted key request.
+    if (j.job.secret && (!j.error_path || (j.status == ST_ABORTED && chance(70)))) begin
       int free_id;
       free_id = -1;
       for (int i = KeyIds - 1; i >= 0; i--) if (!key_busy[i]) free_id = i;
       if (free_id < 0) begin
-        j.job.secret = 1'b0;
+        j.job.secret = j.error_path;
       end else begin
         key_busy[free_id] = 1;
         key_job[free_id] = jobs.size();
         key_count[free_id] = 0;
         j.job.key_valid = 1'b1;
         j.job.key_id = KeyIdBits'(free_id);
+        if (j.error_path) cancel_keys++;
         if (stall_phase) begin
           j.status = ST_ABORTED;
           j.write_data = 0;
@@ -437,6 +443,7 @@ module tb_slx_cpl;
           if (key_last) begin
             key_busy[key_id] = 0;
             key_packets++;
+            if (j.error_path) cancel_packets++;
           end
         end
       end
@@ -679,7 +686,11 @@ module tb_slx_cpl;
       job_of[c].delete();
     end
     for (int unsigned k = 0; k < NUM_CORES; k++) core_queue[k].delete();
-    for (int i = 0; i < KeyIds; i++) key_busy[i] = 0;
+    // packets cut by a reset are not owed
+    for (int i = 0; i < KeyIds; i++) begin
+      if (key_busy[i] && jobs[key_job[i]].error_path) cancel_keys--;
+      key_busy[i] = 0;
+    end
     err_queue.delete();
   endtask
 
@@ -785,13 +796,15 @@ module tb_slx_cpl;
     check(write_errors > 0 && record_errors > 0, "error responses not exercised");
     check(irq_events > 0, "no interrupt event");
     check(key_packets > 20, $sformatf("only %0d key packets", key_packets));
+    check(cancel_keys > 5 && cancel_packets == cancel_keys, $sformatf(
+          "%0d packets for %0d cancelled jobs with a key ID", cancel_packets, cancel_keys));
     check(early_posts > 0 && bypassed > 0, $sformatf(
           "%0d early secret records, %0d bypassed ABORTED results", early_posts, bypassed));
     check(sweeps_checked == 4 * NUM_CORES, $sformatf("%0d sweeps checked", sweeps_checked));
     $display(
-        "completions %0d, notices %0d, record errors %0d, results %0d, write errors %0d, irq events %0d, key packets %0d, early records %0d, bypassed %0d",
+        "completions %0d, notices %0d, record errors %0d, results %0d, write errors %0d, irq events %0d, key packets %0d, cancel packets %0d, early records %0d, bypassed %0d",
         jobs_done, notices, record_errors, results_checked, write_errors, irq_events, key_packets,
-        early_posts, bypassed);
+        cancel_packets, early_posts, bypassed);
     finish();
   end
 
