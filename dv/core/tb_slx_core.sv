@@ -31,7 +31,8 @@ module tb_slx_core
     KIND_PLAIN,
     KIND_ABORT_OWN,
     KIND_ABORT_OTHER,
-    KIND_STAGE_STATUS
+    KIND_STAGE_STATUS,
+    KIND_ABORT_SLOT
   } kind_e;
 
   // One vector line, its staging and its run. The class is local to the
@@ -396,7 +397,7 @@ module tb_slx_core
   int unsigned ct_operand_errors[int unsigned];
   int unsigned ct_first_line[int unsigned];
 
-  int unsigned kind_jobs[4];
+  int unsigned kind_jobs[5];
   int unsigned upsets_applied;
 
   // fast-mode statistics per opcode
@@ -665,6 +666,7 @@ module tb_slx_core
   bit abort_raised;
   longint unsigned abort_deadline;
   bit abort_own;
+  int unsigned slot_aborts;
   longint unsigned last_progress;
   bit done_waiting;
   slx_result_t done_held;
@@ -694,6 +696,15 @@ module tb_slx_core
         c.staged.op_status = (plan == 2) ? ST_ABORTED : ST_READ_ERROR;
         c.expected_status = c.staged.op_status;
         c.expected_write = 1'b0;
+      end
+      // The result slot stays closed after the reduction, and the abort
+      // arrives while the job waits for it.
+      3: begin
+        if (c.expected_write) begin
+          c.kind = KIND_ABORT_SLOT;
+          c.expected_status = ST_ABORTED;
+          c.expected_write = 1'b0;
+        end
       end
       default: ;
     endcase
@@ -1071,7 +1082,8 @@ module tb_slx_core
 
           // Abort within the reduction, which cannot have ended before
           // its iteration count has passed since the last word.
-          if (abort_case == streamed && !abort_pending && streamed.streams == 1) begin
+          if (abort_case == streamed && !abort_pending && streamed.streams == 1 &&
+              streamed.kind != KIND_ABORT_SLOT) begin
             automatic
             int unsigned
             span = (streamed.ct != 0) ? slx_ct_iterations(
@@ -1143,6 +1155,12 @@ module tb_slx_core
       end
 
       // ABORT
+      if (abort_case != null && abort_case.kind == KIND_ABORT_SLOT && !abort_pending &&
+          !abort_raised && u_core.u_seq.state_q.name() == "SQ_SLOT") begin
+        abort_pending = 1'b1;
+        abort_cycle   = cycle + 64'(random_below(4));
+        slot_aborts++;
+      end
       if (abort_case != null && abort_pending && cycle == abort_cycle) begin
         abort <= '0;
         abort[abort_target] <= 1'b1;
@@ -1169,9 +1187,9 @@ module tb_slx_core
           if (offered != null) begin
             if (abort_test != 0) begin
               plan_abort(offered);
-              if (offered.kind inside {KIND_ABORT_OWN, KIND_ABORT_OTHER}) begin
+              if (offered.kind inside {KIND_ABORT_OWN, KIND_ABORT_OTHER, KIND_ABORT_SLOT}) begin
                 abort_case = offered;
-                abort_own = (offered.kind == KIND_ABORT_OWN);
+                abort_own = (offered.kind != KIND_ABORT_OTHER);
                 abort_target = 32'(offered.staged.job.ctx);
                 if (!abort_own)
                   abort_target = (abort_target + 1 + random_below(NUM_CTX - 1)) % NUM_CTX;
@@ -1193,6 +1211,7 @@ module tb_slx_core
       free_slots = Slots - drain_timers.size() - (slot_open ? 1 : 0);
       if (backpressure == 0 || res_slot_ready) ready_next = (free_slots > 0);
       else ready_next = (free_slots > 0) && (random_below(4) == 0);
+      if (abort_case != null && abort_case.kind == KIND_ABORT_SLOT) ready_next = 1'b0;
       res_slot_ready <= ready_next;
       res_done_ready <= (backpressure == 0) || (random_below(3) != 0);
 
@@ -1305,7 +1324,8 @@ module tb_slx_core
     job_lines = 0;
     file_done = 1'b0;
     finished = 1'b0;
-    for (int unsigned k = 0; k < 4; k++) kind_jobs[k] = 0;
+    for (int unsigned k = 0; k < 5; k++) kind_jobs[k] = 0;
+    slot_aborts = 0;
     upsets_applied = 0;
     for (int unsigned op = 0; op < 3; op++) begin
       fast_iterations[op] = 0;
@@ -1351,10 +1371,12 @@ module tb_slx_core
         protocol_error($sformatf("only %0d of %0d resets were applied", resets_done, resets));
     end
     if (abort_test != 0) begin
-      $display("abort test: %0d aborted, %0d beside another abort, %0d ended by the stage",
-               kind_jobs[KIND_ABORT_OWN], kind_jobs[KIND_ABORT_OTHER],
-               kind_jobs[KIND_STAGE_STATUS]);
-      if (kind_jobs[KIND_ABORT_OWN] == 0 || (NUM_CTX > 1 && kind_jobs[KIND_ABORT_OTHER] == 0))
+      $display(
+          "abort test: %0d aborted, %0d beside another abort, %0d ended by the stage, %0d aborted waiting for a slot",
+          kind_jobs[KIND_ABORT_OWN], kind_jobs[KIND_ABORT_OTHER], kind_jobs[KIND_STAGE_STATUS],
+          slot_aborts);
+      if (kind_jobs[KIND_ABORT_OWN] == 0 || (NUM_CTX > 1 && kind_jobs[KIND_ABORT_OTHER] == 0) ||
+          slot_aborts == 0)
         protocol_error("abort test ran no abort");
     end
     if (ct_check != 0 && ct_jobs.num() == 0) protocol_error("constant-time check found no ct job");

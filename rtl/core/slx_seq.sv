@@ -313,11 +313,16 @@ module slx_seq
         end
       end
 
+      // Both result slots can hold other contexts' secret packets behind a
+      // stalled key port, so an abort ends the job here instead of waiting.
       SQ_SLOT: begin
         result_d.iterations = (substitute_q || job_q.job.secret) ? '0 : iter1_q;
         check_seen_d = 1'b0;
         inverse_started_d = 1'b0;
-        if (res_slot_ready_i) begin
+        if (aborting) begin
+          result_d.iterations = '0;
+          state_d = SQ_ABORT;
+        end else if (res_slot_ready_i) begin
           state_d = SQ_PASS;
           pass_d = PS_SUM;
           pc_d = '0;
