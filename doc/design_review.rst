@@ -175,8 +175,10 @@ list carries it.
      - An abort never cuts a started packet. The stall enters the bound as
        its own term ``S``, counted only while a packet of the aborting
        context is open, and a record of that context never waits behind
-       another context's stalled packet.
-     - Top test ``abort_key`` (planned).
+       another context's stalled packet. A job that waits in its core for a
+       result slot, which such packets can fill, ends as ABORTED.
+     - Top test ``abort_key`` (planned). Core abort runs with the result
+       slot held closed (``core_*_abort``).
    * - 17
      - An abort of A waits behind descriptors of B fetched before A's own,
        and A's records wait behind B's result writes in the DMA, so the

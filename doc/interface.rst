@@ -135,8 +135,10 @@ word per cycle.
   ``key_in_valid_i`` high, in the cycle before.
 - Every request that the key manager accepted gets exactly one result packet
   with its ID. A packet is sent when the job's result leaves its result
-  slot, and that of an ABORTED job, which takes no slot, after it leaves the
-  core. Packets of different requests may go out in any order, and the words
+  slot. An ABORTED job takes no slot, and its packet is sent after the job
+  leaves the core, or after it leaves staging when it is cancelled there. A
+  secret job that never had a request accepted sends no packet. Packets of
+  different requests may go out in any order, and the words
   of one packet are never interleaved with those of another.
 - A job that ends with DONE or NOT_INVERTIBLE returns its result fields as
   64-bit words in the memory layout below, ``F/8`` words per field. Every
@@ -716,9 +718,9 @@ Abort and drain
 Writing CTX_CTRL.abort moves an ACTIVE or ERROR context to ABORTING.
 
 - No further descriptor is fetched. Every descriptor already fetched still
-  gets exactly one record, in order. A job that has not finished its
-  reduction ends as ABORTED, and one whose result is being written completes
-  with its real status.
+  gets exactly one record, in order. A job that has not yet taken a result
+  slot ends as ABORTED, also when its reduction has ended and it waits for a
+  slot. A job whose result is being written completes with its real status.
 - A fetched descriptor of the context goes to the record path at once as
   ABORTED. A job that is staged and not yet taken by its core ends as
   ABORTED at once, whatever the core is running, and its slot is cleared if

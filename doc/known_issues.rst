@@ -59,25 +59,6 @@ table, and m04 on its waiver.
   induction of eqy assumes that matched signals are always equal, and the
   registers that differ in these rows are equal only in some states.
 - m04 remains waived on reasoning alone, with no proof.
-- ``check:top_abort_c2_w64``, ``check:top_key_abort_c2_w64``,
-  ``check:top_key_withdraw_c2_w64``, ``check:top_key_result_id_c2_w64`` and
-  ``check:top_key_debug_c2_w64``: an untaken job of an aborting context
-  now leaves ``slx_stage`` through its cancel port, but ``slx_ring`` does not
-  accept cancels yet (``cancel_ready_o`` is tied low). The job stays in its
-  dead slot, no record is written, and the abort does not end. Only the
-  two-core W = 64 build was run. Every other build of these tests, and
-  ``key_stale``, is expected to fail the same way.
-- A cancelled secret job whose key request was accepted gets no result
-  packet, and its ID is never freed, because the error path of ``slx_cpl``
-  sends nothing to the key port. Repeated aborts of secret jobs would use up
-  the IDs and stop every later secret job. ``slx_cpl`` must send the
-  status-only packet of the specification for an error-path job that has
-  ``key_valid`` set. In a trial build in which ``slx_ring`` accepts cancels
-  into its error path, ``key_abort``, ``key_result_id`` and ``key_debug``
-  fail on this at two cores and W = 64 (request IDs without a packet), and
-  ``key_stale`` at one core stops on the ``IdBound`` assertion of
-  ``slx_key``. The other staging, abort and key tests run there at W = 64
-  pass.
 
 Proofs not closed
 -----------------
@@ -532,18 +513,14 @@ Weaknesses and open points
   packet of an ABORTED secret job keeps its ID after the job has left the
   core and its record has been posted, so while the key result stream is
   stalled a new secret request can wait for a free ID.
-- A job whose reduction has ended and that waits in ``slx_seq`` for a free
-  result slot is not stopped by an abort. If both slots of its core hold
-  secret results of another context and the key manager holds
-  ``key_out_ready_i`` low, the record of the aborting context waits for the
-  key manager. Ending such a job as ABORTED is a change to ``slx_seq``,
-  which has not been made.
 - No top test stalls the key result stream on one context's packet while
   another context aborts. ``unit_cpl`` holds the key port's ready low while
   every context aborts and checks that every record is still posted and
   every packet follows once the stall ends. Its stand-in cores produce
-  secret jobs that end ABORTED in that phase, because a finished secret job
-  waiting for a slot is the ``slx_seq`` case above.
+  secret jobs that end ABORTED in that phase. A job that waits in
+  ``slx_seq`` for a result slot ends as ABORTED when its context aborts,
+  which the core tests check with the slot held closed, but no top test
+  fills both slots of a core with stalled packets of another context.
 - The cycle count of a constant-time secret job includes the key manager's
   answer and the key result stream's backpressure, so it is fixed only for a
   key manager of fixed timing.

@@ -484,6 +484,12 @@ context, so two paths avoid the packet engine's queue:
 - A secret slot whose context is aborting posts its record at once and
   keeps its packet and clearing. The slot is freed when the clearing ends,
   without a second record. A slot already being cleared posts as usual.
+- A secret job cancelled from staging arrives on the error path with
+  ``key_valid`` set when its request was granted. Its packet waits in a
+  register in front of the status queue, which takes it in turn with the
+  bypass registers of the cores. While that register is full, the error
+  path accepts no further job that needs a packet. A job without
+  ``key_valid`` sends none.
 
 slx_key
 ~~~~~~~
@@ -562,6 +568,12 @@ ZEROIZE before the HANDOFF of a secret job.
   and every word at the result write port.
 - CHECK compares the residue identity and the written fields. HANDOFF posts
   the result and releases the stage slot.
+
+Between the post check and the first result word the job waits in SQ_SLOT
+for a free result slot. Both slots can hold secret results of other
+contexts behind a stalled key port, so an abort of the job's context ends
+the wait and the job leaves as ABORTED through SQ_ABORT, with ZEROIZE for a
+secret job. Once SQ_PASS has started the job completes with its real status.
 
 The zero flag, the loop count and the iteration count are each kept in two
 copies that compute their next values from their own state and are compared

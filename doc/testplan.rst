@@ -287,7 +287,9 @@ The core testbench (``dv/core``) runs the model's vector files against
 aborts, and seeded and corner sets run at W = 16, 64 and 256 with random
 backpressure, constant-time cycle checks, aborts, resets, and an upset of u
 after the reduction that must cause a flagged rerun (one upset) or FAULT
-(an upset in both runs). At W = 1,024 the
+(an upset in both runs). The abort runs also hold the result slot closed
+after a job's reduction and abort the job while it waits for the slot, which
+must end it as ABORTED within the abort limit of the core. At W = 1,024 the
 corner set and 20 constant-time random pairs run. ``unit_red_loop`` runs
 every W = 8 pair through ``slx_red`` and ``slx_ctl`` with the proof
 properties bound in as concurrent assertions. The ring, DMA, completion,
@@ -317,7 +319,10 @@ aborted and its result packet frees the ID. The next request must get
 another ID, the waiting word must be dropped and counted, the new request
 must receive only its own words, and the freed ID must be issued again once
 the word is gone. ``unit_cpl`` checks the length, data and status of every
-secret result packet.
+secret result packet. Its error path also carries secret jobs cancelled from
+staging as ABORTED, most of them with a granted key request. Each of those
+must get exactly one status-only packet with its ID, and a job without a
+granted request must get none.
 
 ``unit_ring`` runs ``slx_regs`` and ``slx_ring`` together against a memory
 model and a stand-in for the stages, cores and ``slx_cpl``. Two of its cases
@@ -431,7 +436,8 @@ slx_dma_client_cg   unit_dma             read clients in contention, write reque
                                          write done with and without error
 slx_cpl_result_cg   unit_cpl             results of each core, each core status crossed with secret,
                                          rerun
-slx_cpl_flow_cg     unit_cpl             each descriptor check status, secret result words stalled and
+slx_cpl_flow_cg     unit_cpl             each descriptor check status, a secret cancel with and without
+                                         a granted key request, secret result words stalled and
                                          taken, their final status, write error, record error,
                                          interrupts, rerun and fault counts
 slx_key_port_cg     unit_key             request stalled and taken, operand word (middle, last, error),
