@@ -53,43 +53,6 @@ proofs that ``make ci`` runs as the checks ``mutant_proof_m01``,
 ``mutant_proof_m06`` and ``mutant_proof_m22``, and m04 on its waiver.
 
 - m04 remains waived on reasoning alone, with no proof.
-- A cancelled secret job whose key request was accepted gets no result
-  packet, and its ID is never freed, because the error path of ``slx_cpl``
-  sends nothing to the key port. Repeated aborts of secret jobs would use up
-  the IDs and stop every later secret job. ``slx_cpl`` must send the
-  status-only packet of the specification for an error-path job that has
-  ``key_valid`` set. In a trial build in which ``slx_ring`` accepts cancels
-  into its error path, ``key_abort``, ``key_result_id`` and ``key_debug``
-  fail on this at two cores and W = 64 (request IDs without a packet), and
-  ``key_stale`` at one core stops on the ``IdBound`` assertion of
-  ``slx_key``. The other staging, abort and key tests run there at W = 64
-  pass. The one-core W = 64 build of that trial fails the same way
-  (``check:top_key_debug_c1_w64`` and ``check:top_key_result_id_c1_w64`` on
-  request IDs without a packet, ``check:top_key_abort_c1_w64`` on the
-  ``IdBound`` assertion after the key port stays busy). The debug part of
-  ``key_debug`` passes in both builds.
-- ``check:top_zeroize_c1_w64``, ``check:top_zeroize_c2_w64``,
-  ``check:top_zeroize_c1_w256`` and ``check:top_zeroize_c2_w256``: the
-  secret job that ``zeroize`` aborts while it waits for key words is
-  cancelled from its staging slot and gets no result packet, the case above.
-  Its record reads ABORTED and every slot checked is clear, and the test
-  fails at its end on the request ID without a packet.
-
-Abort test of the key port
---------------------------
-
-``abort_key`` aborts staged secret jobs and waits for their ABORTED result
-packets, so it fails on the missing packet of a cancelled secret job given
-under Failing checks. With two cores at W = 64 the key port stays open with
-three request IDs that never get a packet, and with one core the run stops on
-the ``IdBound`` assertion of ``slx_key``. The same test failed in this way on
-trial builds of the same ring, stage and completion changes at W = 256, 512
-and 1,024. It was not run at W = 2,048 on this RTL, and its check is listed
-for every build because the cause does not depend on the build:
-``check:top_abort_key_c1_w64``, ``check:top_abort_key_c2_w64``,
-``check:top_abort_key_c1_w256``, ``check:top_abort_key_c2_w256``,
-``check:top_abort_key_c3_w512_x16``, ``check:top_abort_key_c2_w1024``,
-``check:top_abort_key_c1_w2048_x16``.
 
 Proofs not closed
 -----------------
@@ -588,18 +551,14 @@ Weaknesses and open points
   packet of an ABORTED secret job keeps its ID after the job has left the
   core and its record has been posted, so while the key result stream is
   stalled a new secret request can wait for a free ID.
-- A job whose reduction has ended and that waits in ``slx_seq`` for a free
-  result slot is not stopped by an abort. If both slots of its core hold
-  secret results of another context and the key manager holds
-  ``key_out_ready_i`` low, the record of the aborting context waits for the
-  key manager. Ending such a job as ABORTED is a change to ``slx_seq``,
-  which has not been made.
 - No top test stalls the key result stream on one context's packet while
   another context aborts. ``unit_cpl`` holds the key port's ready low while
   every context aborts and checks that every record is still posted and
   every packet follows once the stall ends. Its stand-in cores produce
-  secret jobs that end ABORTED in that phase, because a finished secret job
-  waiting for a slot is the ``slx_seq`` case above.
+  secret jobs that end ABORTED in that phase. A job that waits in
+  ``slx_seq`` for a result slot ends as ABORTED when its context aborts,
+  which the core tests check with the slot held closed, but no top test
+  fills both slots of a core with stalled packets of another context.
 - The cycle count of a constant-time secret job includes the key manager's
   answer and the key result stream's backpressure, so it is fixed only for a
   key manager of fixed timing.
