@@ -81,6 +81,7 @@ export -f run
       echo "$w $set halt +HALT=40 +ABORT=1 +MAX=100 +WDOG=400000 +TRACE=$vec/${set}_trace.txt"
       echo "$w $set port_rerun +UPSET=1 +UPSET_PORT=1 +MAX=100"
       echo "$w $set port_fault +UPSET=2 +UPSET_PORT=1 +MAX=100"
+      [ "$set" = corners_W16 ] && echo "$w $set ctl_rerun +UPSET=1 +UPSET_CTL=1 +MAX=100"
       echo "$w $set secret_ct +SECRET=1 +CT=1"
       echo "$w $set secret_abort +SECRET=1 +ABORT=1 +MAX=200"
       echo "$w $set secret_rerun +SECRET=1 +UPSET=1 +MAX=50"

@@ -162,6 +162,7 @@ module tb_slx_core
   int unsigned halt_rate;  // a halt about once in this many job cycles, 0 for none
   string trace_path;  // model trace of the readouts, keyed by vector line and count
   int unsigned upset_port;  // XGCD jobs flip a word at the result port instead
+  int unsigned upset_ctl;  // jobs flip a bit of delta in their first update instead
   int unsigned secret_jobs;  // every job is secret
 
   // RANDOM NUMBERS
@@ -722,14 +723,38 @@ module tb_slx_core
 
   /* verilator lint_off BLKSEQ */
   // UPSET
+  bit ctl_flipped;  // delta already flipped in this run
+  bit ctl_quiet;  // assertions off until the rerun's INIT
+  bit ctl_flipped_once;  // assertions to be turned on again
+
   // Bit 0 of u's sum flips in the hold after the reduction, so the final
   // coefficient of a0 is off by one and the Bezout identity cannot hold.
   // With +UPSET_PORT, an XGCD job instead has bit 0 of the CPA output
   // register flipped on the first word of its coefficient pass, after the
   // lane fold and before the result port.
+  // With +UPSET_CTL, bit 0 of delta flips in the first update of each run,
+  // which only the parity check of slx_ctl sees.
   always @(negedge clk) begin
+    if (ctl_quiet && u_core.u_seq.state_q.name() == "SQ_INIT") ctl_quiet = 1'b0;
+    if (!ctl_quiet && ctl_flipped_once && u_core.u_seq.state_q.name() == "SQ_ITER") begin
+      ctl_flipped_once = 1'b0;
+      $asserton;
+    end
     if (taken != null && taken.upsets_done < taken.upsets) begin
-      if (upset_port != 0 && taken.opcode == OpXgcd) begin
+      if (upset_ctl != 0) begin
+        if (u_core.u_seq.state_q.name() != "SQ_ITER") ctl_flipped = 1'b0;
+        else if (!ctl_flipped) begin
+          // The upset flag stays set until the rerun's INIT, and Verilator
+          // takes no scope for assertion control, so every assertion is off
+          // from the flip to the rerun's first update.
+          $assertoff;
+          ctl_quiet = 1'b1;
+          ctl_flipped_once = 1'b1;
+          u_core.u_ctl.delta_q[0] = !u_core.u_ctl.delta_q[0];
+          ctl_flipped = 1'b1;
+          taken.upsets_done++;
+        end
+      end else if (upset_port != 0 && taken.opcode == OpXgcd) begin
         if (u_core.u_cpa.out_valid_q && u_core.u_cpa.write_q && u_core.u_cpa.count_q == '0 &&
             u_core.u_cpa.pass_q == slx_core_pkg::PASS_COEF) begin
           u_core.u_cpa.out_a_q[0] = !u_core.u_cpa.out_a_q[0];
@@ -1292,6 +1317,7 @@ module tb_slx_core
     if (!$value$plusargs("TRACE=%s", trace_path)) trace_path = "";
     if (halt_rate != 0 && ct_check != 0) $fatal(1, "+HALT changes the constant-time count");
     if (!$value$plusargs("UPSET_PORT=%d", upset_port)) upset_port = 0;
+    if (!$value$plusargs("UPSET_CTL=%d", upset_ctl)) upset_ctl = 0;
     if (!$value$plusargs("SECRET=%d", secret_jobs)) secret_jobs = 0;
     if (upset_runs > 2) $fatal(1, "+UPSET must be 0, 1 or 2");
     if (fixed_latency > 4) $fatal(1, "+LAT must be 0 (random) or 1 to 4");

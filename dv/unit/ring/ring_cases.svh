@@ -601,13 +601,27 @@ task automatic case_reset_traffic();
   end
   check(aw_seen && w_seen && ar_seen && aw_cycle == 2 && ar_cycle == 2, $sformatf(
         "first transfers in cycle %0d and %0d after the release", aw_cycle, ar_cycle));
+  // The read answers before the doorbell, whose check takes a cycle more.
   axil_req.b_ready <= 1'b1;
   axil_req.r_ready <= 1'b1;
-  do @(posedge clk); while (!axil_rsp.b_valid);
-  check(axil_rsp.b_resp == RESP_SLVERR, "doorbell to a disabled context after reset");
-  while (!axil_rsp.r_valid) @(posedge clk);
-  check(axil_rsp.r_resp == RESP_OKAY && axil_rsp.r_data == 32'h534C_5847, "ID after reset");
-  @(posedge clk);
+  aw_seen = 0;
+  ar_seen = 0;
+  after   = 0;
+  while (!(aw_seen && ar_seen) && after < 20) begin
+    @(posedge clk);
+    after++;
+    if (axil_rsp.b_valid && axil_req.b_ready) begin
+      aw_seen = 1;
+      check(axil_rsp.b_resp == RESP_SLVERR, "doorbell to a disabled context after reset");
+      axil_req.b_ready <= 1'b0;
+    end
+    if (axil_rsp.r_valid && axil_req.r_ready) begin
+      ar_seen = 1;
+      check(axil_rsp.r_resp == RESP_OKAY && axil_rsp.r_data == 32'h534C_5847, "ID after reset");
+      axil_req.r_ready <= 1'b0;
+    end
+  end
+  check(aw_seen && ar_seen, "responses after reset");
   axil_req.b_ready <= 1'b0;
   axil_req.r_ready <= 1'b0;
   expect_state(0, CTX_DISABLED, "state after reset");
