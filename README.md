@@ -171,18 +171,19 @@ and no result backpressure.
 | Core busy, 8 contexts x 16 jobs, 150 to 300 cycles latency, stalls on every AXI channel, W = 1,024, two cores | at least 90% | 99.6% and 99.6% in steady state | `make perf` |
 | Model fast-mode mean at w = 1,024 (model figure) | at most 1.3*w | 1.102*w | `make nct` |
 | Iteration path at W = 1,024, `slx_red_bezout` and `slx_red` timed alone, slow corner, before placement | slack at least 0 at 1,739 ps | +992.2 ps from the select copies, +1,007.1 ps state to state (Bezout), +1,057.7 ps (a and b) | `make synth` |
-| `slx_ctl` control path at W = 1,024 timed alone, low-bit flops of `slx_red` to the select copies | slack at least 0 at 1,739 ps | +459.9 ps | `make synth` |
+| `slx_ctl` control path at W = 1,024 timed alone, low-bit flops of `slx_red` to the select copies, with the op one-hot and delta parity checks | slack at least 0 at 1,739 ps | +428.3 ps (worst path of the run +359.4 ps, from the bit lengths at 30% input delay) | `make synth` |
 | Worst setup slack, `slx_top` W = 128 one core (245,839 cells), slow corner, before placement | at least 0 | +183.1 ps, no failing endpoint (before the two `slx_chk` path fixes: -262.7 ps at 6 endpoints) | `make synth` |
 | Worst setup slack after the fixes, `slx_core` W = 128 with the Bezout variables as black boxes (64,602 cells), slow corner, before placement | at least 0 | +179.6 ps, no failing endpoint | `make synth` |
 | Layout, every unit at its `make pnr` size: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | not met. `slx_key` and `slx_dma` (one core) and `slx_ctl`, `slx_dbg` and `slx_seq` (W = 64) are routed with no violation, with +46.0, +188.0, +41.2, +444.2 and +118.2 ps setup slack at WC and +2.3, +1.7, +2.7, +2.9 and +0.2 ps hold slack at BC. `slx_regs`, `slx_stage` and `slx_chk` (W = 64) miss setup at WC on paths from input ports, by up to 74.8, 14.2 and 156.4 ps after global routing, `slx_cpl`, `slx_cpa` and `slx_red` (the last two at W = 64) did not finish detailed routing, and `slx_ring` has not run (see the known issues) | `make pnr` |
 | Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` |
-| Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 99.84% (617 of 618) | `make faults` |
-| Same at W = 64 | at least 99% | not met. 98.97% (288 of 291), the three misses are on `ctl.op_q` (see the known issues) | `make faults` |
-| Mutants: one-line RTL faults drawn across the units, each caught by its test or proved equivalent, at most two waived | every row caught or proved, at most 2 waived | 38 rows: 34 caught, m01, m06 and m22 proved equivalent by SymbiYosys miters, m04 waived | `make ci` (`make mutant-proofs`, `make mutants`) |
+| Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 100.00% (613 of 613), and 176 of 176 named points | `make faults` |
+| Same at W = 64 | at least 99% | 100.00% (322 of 322). Of the named points 183 of 184, the miss is on `red.zero_q` and changes the iteration count only (see the known issues) | `make faults` |
+| Mutants: one-line RTL faults drawn across the units, each caught by its test or proved equivalent, at most two waived | every row caught or proved, at most 2 waived | 42 rows: 38 caught, m01, m06 and m22 proved equivalent by SymbiYosys miters that `make ci` reruns, m04 waived. Rows m12 and m15 left the table when their ring lines were removed | `make ci` (`make mutants`, `make mutant-proofs`) |
 | The two Bezout invariants of the core on every cycle, W = 8 to 16 | proved | closed at W = 8 by the chain of load, step, run, hold and ring-step proofs in the test plan, not by one proof. The run proof at W = 12 and 16 is undecided after 40 minutes | `make formal` |
 | Shift and zero-detect lemmas against plain arithmetic, W = 8 | proved | PASS | `make ci` (`make formal-ci`) |
-| Exactly-once, in-order records per context, two contexts, small rings (`order_cpl`, `order_ring`) | proved, depth stated | PASS, bounded at depth 13 and 24; the unbounded `order_pdr` runs timed out undecided after 30 minutes per task | `make ci` (`make formal-ci`), `make formal` |
-| Abort ends within a bound, same harness | proved, depth stated | not met. The 36-cycle bound is not reached at depth 24, and no deeper or unbounded run finished | `make formal` |
+| Exactly-once, in-order records per context, two contexts, small rings (`order_cpl`, `order_ring`) | proved, depth stated | PASS, bounded at depth 13 and 16, with the cores of the ring harness free to stay busy; the unbounded `order_pdr` runs timed out undecided (cpl 30 minutes, ring 45 minutes with 27 of 56 assertions proved) | `make ci` (`make formal-ci`), `make formal` |
+| Abort ends within a bound, same harness | proved, depth stated | not met. The harness bound of 37 cycles is worked out from the RTL and its longest abort ends near step 47. Depth 16 passes and does not reach it, and the depth-50 run passed steps 0 to 21 in 40 minutes before it was stopped | `make formal` |
+| Abort of a context at the top level, counted from the accepted CTX_CTRL.abort write, with other contexts' jobs running, fetched ahead, halted or stalled on the key port (`abort_blocked`, `abort_key`, `abort_halted`) | within C + k*L + S of the interface specification | longest 60 cycles against bounds of 8,776 to 44,624 cycles, on every build of the top list with two or more contexts | `make ci` (`make test`) |
 | Termination within the constant-time bound, W = 8 | proved, depth stated | PASS, bounded at depth 20 | `make formal` |
 | Constant-time cycle count independent of the data, W = 8 | proved | PASS at depth 104, both tasks (valid 60 minutes, errors 85 minutes, one core each) | `make formal` |
 | Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.3% of lines (1,352 of 1,375), 97.0% of branches (968 of 998) | `make ci` (`make coverage`) |
