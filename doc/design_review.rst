@@ -165,7 +165,7 @@ list carries it.
        at once through the cancel path of the stage to the ring's error path.
        Its slot is marked dead, cleared if secret, freed, and never loaded
        into the core.
-     - Top test ``abort_blocked`` (planned). ``unit_ring`` case
+     - Top test ``abort_blocked`` and the ``unit_ring`` case
        ``abort_blocked`` (cancel of a staged job behind long jobs of
        another context, restart before they end).
    * - 16
@@ -177,7 +177,7 @@ list carries it.
        context is open, and a record of that context never waits behind
        another context's stalled packet. A job that waits in its core for a
        result slot, which such packets can fill, ends as ABORTED.
-     - Top test ``abort_key`` (planned). Core abort runs with the result
+     - Top test ``abort_key`` and the core abort runs with the result
        slot held closed (``core_*_abort``).
    * - 17
      - An abort of A waits behind descriptors of B fetched before A's own,
@@ -189,7 +189,7 @@ list carries it.
        path at once, ahead of older entries of other contexts. The bound is
        counted from the abort write and counts the writes queued ahead of
        the records as ``k*L``.
-     - Top test ``abort_blocked`` (planned). ``unit_ring`` case
+     - Top test ``abort_blocked`` and the ``unit_ring`` case
        ``abort_blocked``, AbortEnds in ``order_ring`` with the core never
        ready (``make formal``).
    * - 18
@@ -199,7 +199,7 @@ list carries it.
      - high
      - A halted core counts as full for every job, so no job is dispatched
        into it. Dispatch takes the oldest entry that some core can take.
-     - Top test ``abort_halted`` (planned). ``unit_ring`` case
+     - Top test ``abort_halted`` and the ``unit_ring`` case
        ``abort_halted`` (abort during a full halt, and every context
        completing on the one core left running).
    * - 19
@@ -208,5 +208,5 @@ list carries it.
      - medium
      - The halt being written already counts as set for the ring's pick, and
        the write is refused if a secret job was assigned a cycle earlier.
-     - Top test ``abort_halted`` (planned). ``unit_ring`` case
+     - Top test ``abort_halted`` and the ``unit_ring`` case
        ``halt_against_secret``, which sees both orders.

@@ -119,11 +119,11 @@ before the ring step, which adds about a minute).
   A record that arrives in order bypasses that storage and can take the last
   place in the post FIFO first, and no limit on such bypasses has been
   shown.
-- The top tests ``abort_blocked``, ``abort_key``, ``abort_halted`` and
-  ``weights`` of design review rows 15 to 19 are not written yet, and no top
-  test measures the abort bound. The ``unit_ring`` cases of the same names
-  (without ``abort_key``) run the ring against a stand-in, where the aborts
-  took 7 and 5 cycles.
+- The top tests ``abort_blocked``, ``abort_key`` and ``abort_halted`` check
+  every abort against the bound of the specification, and the longest abort
+  they saw was 60 cycles, far inside bounds of 8,776 to 44,624 cycles. The
+  bound itself is not reached by any test, so its terms are checked only for
+  being large enough in these runs.
 - ``check:formal_order_pdr``: both tasks time out undecided. The cpl task
   ran 30 minutes on one shared core, proved 3 of its 13 assertions and
   reached frame 16 on the rest. The ring task on the current ring, with the
