@@ -13,13 +13,14 @@ depth 13
 abc bmc3
 
 [script]
-read_slang -D FORMAL -D SLX_FV_POST_CYCLES=4 -I . slx_pkg.sv slx_cpl_pkg.sv slx_fifo.sv slx_ram_1r1w.sv slx_rr_pick.sv slx_cpl_reorder.sv slx_fv_order_cpl_props.sv slx_fv_order_cpl_bind.sv slx_fv_order_cpl.sv --top slx_fv_order_cpl
+read_slang -D FORMAL -D SLX_FV_POST_CYCLES=4 -I . slx_pkg.sv slx_axi_pkg.sv slx_cpl_pkg.sv slx_fifo.sv slx_ram_1r1w.sv slx_rr_pick.sv slx_cpl_reorder.sv slx_fv_order_cpl_props.sv slx_fv_order_cpl_bind.sv slx_fv_order_cpl.sv --top slx_fv_order_cpl
 prep -top slx_fv_order_cpl
 async2sync
 
 [files]
 ../rtl/common/slx_assert.svh
 ../rtl/pkg/slx_pkg.sv
+../rtl/pkg/slx_axi_pkg.sv
 ../rtl/pkg/slx_cpl_pkg.sv
 ../rtl/common/slx_fifo.sv
 ../rtl/common/slx_ram_1r1w.sv
