@@ -531,9 +531,12 @@ Weaknesses and open points
   waiting when its ID is freed, or a halt write that meets a secret dispatch.
   ``unit_key`` and ``unit_ring`` cover both.
 - The key ID guard compares ``key_in_id_i`` with the free IDs in the cycle of
-  issue, so an input port now reaches the request issue logic through a
-  4-to-16 decode and the free-ID search. ``make synth`` has not been rerun
-  since.
+  issue, so an input port reaches the request issue logic through a 4-to-16
+  decode and the free-ID search. ``slx_key`` alone with one core and eight
+  contexts (``syn/synth.sh slx_key rtl/top.f NUM_CORES=1 NUM_CTX=8``, 2,525
+  cells) meets the clock with +318.0 ps from ``key_in_id_i`` to the grant ID
+  and +143.7 ps on its worst path, from ``key_in_valid_i`` to the stage
+  grant. Both are port-to-port paths under the 30% input and output delays.
 - A key manager that breaks the key port rules can still have a word taken
   as a word of another request with the same ID. This happens to a word
   presented while its request waits on ``key_req`` unaccepted, or to a new
