@@ -192,6 +192,16 @@ the register-port write address to the context configuration (+270.1 ps,
 1,392 endpoints). The DMA, staging, completion and key units have at least
 +487.2 ps, and ``slx_ring`` has +766.0 ps. The cells per unit were:
 
+The ``slx_top`` run has not been repeated on the current RTL, which changes
+``slx_ring`` (age-ordered fetch buffer), ``slx_stage`` (split, cancel path,
+registered key request), ``slx_cpl`` (split, abort bypass, status queue),
+``slx_regs`` (registered doorbell check) and the upset checks of the core.
+It needs more memory than was free beside the layout runs. The changed
+units were synthesized alone instead (``slx_ctl`` at W = 1,024 +359.4 ps,
+``slx_chk`` at W = 64 +223.5 ps, ``slx_stage`` at W = 128 +469.9 ps,
+``slx_regs`` at W = 128 +226.7 ps on the new check register, ``slx_key``
++143.7 ps), each with ``syn/synth.sh`` and the unit's port delays.
+
 =============  ========  ========
 Unit           Cells     Flops
 =============  ========  ========
