@@ -73,6 +73,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # violations open when it was stopped.
 SLX_UTILIZATION_slx_dma = 30
 SLX_DENSITY_slx_dma = 0.40
+# slx_red is wire-bound (23 candidates per Bezout variable into each late
+# select). Its first detailed-routing pass at 45% left 13,473 violations.
+SLX_UTILIZATION_slx_red = 30
+SLX_DENSITY_slx_red = 0.40
 export CORE_UTILIZATION = $(or $(SLX_UTILIZATION_$(DESIGN)),45)
 export PLACE_DENSITY = $(or $(SLX_DENSITY_$(DESIGN)),0.55)
 export MACRO_PLACE_HALO = 2 2
