@@ -285,21 +285,60 @@ A unit is laid out with ``scripts/pnr.sh UNIT``, which reads the flow's
 reports with ``scripts/pnr_check.py``. The check fails on a missing figure,
 an unrouted design, a router DRC violation or a negative setup or hold
 slack at either corner. The unit constraints differ from a chip boundary in
-three ways:
+four ways:
 
 - Input delays are taken from the clock pin of a flop inside the unit
   (``-reference_pin``), because the partner flop sits on the same clock
   tree. Taken from the clock port, the 20 ps minimum left every input 80 to
   150 ps short of hold once the clock tree was built.
+- A port that a flop of another unit drives directly in ``slx_top`` gets the
+  fast-corner clock-to-q of that flop as its minimum input delay, 36.5 ps for
+  the reset flop ``DFFASRHQNx1_ASAP7_75t_R`` and 46.2 ps for the data flop
+  ``DFFHQx4_ASAP7_75t_R`` (RVT FF library, smallest slew and load). The
+  ports were found by tracing every unit input to its driver in ``slx_top``
+  elaborated by Yosys at W = 64 with one core, and are listed per unit in
+  ``syn/constraint.sdc``. A port driven by logic, or by a mix of flops and
+  logic (``status_i`` and ``dbg_rsp_i`` of ``slx_regs``), keeps 20 ps.
 - The unit reset has a minimum input delay of 100 ps, a clock-to-q and four
   buffers of the top-level reset tree. With 20 ps, hold repair put about
   280 ps of buffers on the reset of ``slx_regs``, and its recovery check
   then failed by 5.7 ps.
 - Hold is repaired to a margin of 5 ps, and hold repair may add buffers up
   to 60% of the instances (``syn/repair.tcl``). Without the margin,
-  ``slx_key`` lost 1.8 ps of hold slack in detailed routing. ``slx_dma``
-  needs about 2,000 hold buffers, most of them on inputs that go straight
-  into FIFO storage.
+  ``slx_key`` lost 1.8 ps of hold slack in detailed routing.
+
+Hold repair adds thousands of buffers in some units. We looked at the hold
+slack at BC after clock tree synthesis and before any repair, with the
+flow's own placement parasitics, in ``slx_dma`` and ``slx_stage``. Two kinds
+of endpoint make up nearly all of the repair:
+
+- Enabled flops. The path from a flop's own Q through its enable mux back to
+  D has +2 to +4 ps of hold slack. Launch and capture share one clock pin,
+  so there is no skew, and the slack is the clock-to-q (about 49 ps) and the
+  mux (about 12 ps), less the 50 ps clock uncertainty and the library hold
+  time (about 9.5 ps). The uncertainty of the SDC applies to hold as well as
+  setup. The 5 ps repair margin then puts a buffer on every such flop, so
+  the buffer count follows the number of enabled flops in FIFO, RAM and job
+  storage. In ``slx_stage`` this is 1,750 of the 1,997 endpoints below the
+  margin (642 job slot, 512 operand storage and 498 read data flops). In
+  ``slx_dma`` it is 852 of 1,243.
+- Inputs that reach a flop through one or two gates. With a 20 ps minimum
+  they violate by up to 30.8 ps, so each needs two or three ``BUFx2``
+  buffers. Before the change above, ``slx_stage`` had 857 such endpoints
+  (710 of them from ``disp_job_i``) and ``slx_dma`` 709 (320 from
+  ``wr_req_i``). With the flop clock-to-q on flop-driven ports this drops
+  to 150 and 387. Most of what is left is ``key_word_data_i``
+  of ``slx_stage``, which comes from logic in ``slx_key``, and
+  ``wr_data_i`` and the AXI read data of ``slx_dma``.
+
+The reference pin is not the cause. Its clock latency at BC was 123.1 ps in
+``slx_dma`` and 116.5 ps in ``slx_stage``, against capture latencies of 115
+to 141 ps, so it adds at most about 16 ps of skew to an input path. The worst
+``slx_dma`` input path, for example, needs 198.3 ps (capture latency
+138.7 ps, uncertainty 50 ps, hold time 9.6 ps) and arrives at 177.5 ps
+(reference 123.1 ps, input delay 20 ps, port buffer and two gates 34.4 ps).
+The uncertainty is the largest single term on both kinds of path, but it
+stays in the SDC unchanged.
 
 The synthesis and layout runs above read the RTL before copied logic was
 folded in ``slx_red_bezout``, ``slx_ram_1r1w``, ``slx_dma_rd``,
