@@ -14,41 +14,31 @@ not met or not measured are listed below.
 Upset campaign misses
 ---------------------
 
-``make faults`` (1,000 uniform points plus 225 named points, seed 1) misses
-the 99% target at W = 64 and meets it at W = 1,024. Every core flop is in
-the upset table, including the debug readout, the update-aligned zero flag
-of ``slx_ctl``, the power residue of ``slx_seq`` and the inverse-check terms
-of ``slx_chk``.
+``make faults`` (1,000 uniform points plus 225 named points, seed 1) meets
+the 99% target at W = 64 and at W = 1,024. Every core flop is in the upset
+table, the control checks of ``slx_ctl``, the held token parity of
+``slx_seq`` and the rotated residue of ``slx_chk`` included (6,510 flops at
+W = 64 and 24,977 at W = 1,024, as Yosys counts them).
 
 =========  =====================  ====================
 W          Uniform points         Named points
 =========  =====================  ====================
-64         98.97% (288 of 291)    92.05% (162 of 176)
-1,024      99.84% (617 of 618)    87.43% (153 of 175)
+64         100.00% (322 of 322)   99.46% (183 of 184)
+1,024      100.00% (613 of 613)   100.00% (176 of 176)
 =========  =====================  ====================
 
-No miss leaves a wrong gcd, inverse or status, and every Bezout pair that
-changed still satisfies the identity. The misses are:
+One upset is missed, at W = 64 on a named point. Bit 1 of ``red.zero_q``
+flipped at cycle 62 of 117 of a fast XGCD (SQ_ITER, point 1230,
+``A = 0x45f52f3ca2274000``, ``B = 0xd0a55ede53f68000``) changes the
+iteration count only. The gcd and the Bezout pair are correct.
 
-- W = 64, uniform: three points on ``ctl.op_q`` during ITER. Bit 24 at
-  cycle 54 of a constant-time INV and bit 4 at cycle 71 of a fast INV
-  change the iteration count only. Bit 42 at cycle 43 of a fast XGCD gives
-  a different but valid Bezout pair and iteration count.
-- W = 64, named: 13 points on ``ctl.delta_q`` and one on ``red.zero_q``.
-- W = 1,024, uniform: ``ctl.delta_q`` bit 5 at cycle 840 of a
-  constant-time XGCD (iteration count only).
-- W = 1,024, named: 22 points on ``ctl.delta_q``.
-
-Upsets of delta and of the zero flag give a different iteration count or a
-different but valid Bezout pair, as the architecture expected. The one-hot
-op register of ``slx_ctl`` (``ctl.op_q``) is checked only by an assertion,
-so an upset that leaves the datapath valid is not reported either. At
-W = 64 these three points alone put the uniform share under the target.
-
-An upset of the held result token in the one cycle of SQ_RESULT is not
-reported, because the token parity is checked only before SQ_RESULT. An
-earlier run at W = 64 hit it on ``seq.result_q.job`` bit 68 (``res_addr``
-of the token). No point of this run landed there.
+The one-hot check of the op register and the predicted parity of delta
+report through the post check, so the earlier misses on ``ctl.op_q`` and
+``ctl.delta_q`` now rerun. No point of this run landed on the held result
+token in SQ_RESULT. Its parity is checked there a cycle late, so an upset in
+the cycle of the ``res_done`` transfer itself is still not reported. The
+campaign testbench takes every result in its first cycle, so it cannot show
+the check.
 
 The campaign covers the core's flops only. The result RAM of ``slx_cpl`` and
 its read path to the AXI write data and the key port come after the port
@@ -228,7 +218,7 @@ the whole core in an hour. All three runs meet the clock:
 ==========================================  ========  ======  ==================================
 Run                                         Cells     Flops   Worst slack
 ==========================================  ========  ======  ==================================
-``slx_ctl``                                 3,850     1,235   +436.6 ps (bit lengths at 30%)
+``slx_ctl``                                 4,191     1,237   +359.4 ps (bit lengths at 30%)
 ``slx_red_bezout`` (the u variable)         89,155    2,054   +612.4 ps (sum trees to the port)
 ``slx_red`` without its Bezout variables    67,381    8,454   +920.1 ps (constant load)
 ==========================================  ========  ======  ==================================
@@ -246,7 +236,19 @@ The iteration path is covered as follows:
   reaches the zero flags with +1,179.1 ps.
 - In ``slx_ctl``, from the low-bit and zero flops of ``slx_red`` through the
   low-bit adders, the late select of the op in flight and the decode of the
-  next op to the select copies, the slack is +459.9 ps.
+  next op to the select copies, the slack is +428.3 ps.
+- The upset checks of ``slx_ctl`` end in their own flops. The predicted
+  parity of delta is reached from the bit lengths with +465.3 ps. The same
+  command on the RTL before the checks gave +368.1 ps from the bit lengths
+  and +439.8 ps from the low bits, so the checks cost 8.7 and 11.5 ps on
+  these two paths.
+- ``slx_chk`` now registers the residue of g rotated by the common power.
+  Alone at W = 64 (``syn/synth.sh slx_chk rtl/common.f rtl/core.f W=64``,
+  29,408 cells, every input at 30% of the period) it meets the clock with
+  +223.5 ps, into the fold residues. ``power_residue_i`` reaches the new
+  registers with +602.3 ps. The worst path into ``port_ok_q`` now starts at
+  ``sign_i`` (+230.1 ps), which is also fixed long before the compare is
+  read. The layout run of ``slx_chk`` has not been repeated on this RTL.
 
 What the unit runs leave out:
 
@@ -385,7 +387,12 @@ fail or have not run:
   is therefore not the cause, and the unit needs an RTL change, for example
   checks on a registered copy of the status. An earlier run at 45%, with the
   reset minimum at 20 ps, was stopped after 80 minutes of detailed routing
-  with 4,104 violations open.
+  with 4,104 violations open. The RTL now registers the result of both
+  checks and performs the write a cycle later. Synthesis of the unit alone
+  (``syn/synth.sh slx_regs`` at W = 128, one core, eight contexts, before
+  placement) gives +226.7 ps on the check into the registered result and
+  +464.2 ps from ``status_i`` to the configuration outputs, which had
+  +158.2 ps before the change. The unit has not been laid out since.
 - ``check:pnr_slx_chk``: setup fails at WC from ``power_residue_i`` through
   the rotation of the residue of g into ``port_ok_q``, by 116.9 ps after
   clock tree synthesis and 156.4 ps after global routing (hold +5.7 ps). In
@@ -445,6 +452,13 @@ Weaknesses and open points
 - The job parity turns every upset of the held job token into FAULT, also in
   fields that are no longer read, so some jobs that would have completed
   correctly end as FAULT.
+- The control checks of ``slx_ctl`` rerun a job for every upset of the op
+  register or delta during its run, also for one that would have left the
+  result unchanged.
+- When the held token check fires in SQ_RESULT, the offered result changes
+  while ``res_done_valid_o`` is high, so the handshake assertions of
+  ``slx_seq``, ``slx_core`` and ``slx_cpl`` fail under that upset. The
+  campaign runs without assertions.
 - An aborted secret job is handed over ``Z_core`` cycles after the core
   stops it (up to 8 + 66 cycles at W = 2,048), because the zeroization comes
   first.
@@ -458,8 +472,8 @@ Weaknesses and open points
   the number of lag updates, which gives a different but valid Bezout pair
   that the checker does not report. The termination and zero-detect proofs
   pass with them (``scripts/formal.sh termination zero``). They are in the
-  upset table of ``make faults``, but no point of seed 1 landed on them at
-  either width. The debug readout
+  upset table of ``make faults``. One point of seed 1 landed on them
+  (``ctl.zero_before_q`` at W = 64), and it was masked. The debug readout
   (``slx_dbg``) alone at W = 1,024 synthesizes to 10,346 cells with a worst
   slack of +622 ps before placement (``syn/synth.sh slx_dbg rtl/common.f
   rtl/core.f W=1024``). The load it adds to the state flops has been timed
@@ -495,17 +509,12 @@ Weaknesses and open points
   whose reset net starts low sees no falling edge in simulation and kept its
   random state until the first clock, which failed ``smoke`` with seeds 2, 3,
   6 and 7.
-- The interrupt timing of the interface specification (1 to 16 cycles from
-  an event to ``irq_o``) is a proposal that ``irq``, ``irq_race`` and
-  ``reorder`` check.
-- ``irq_race`` cannot see at the ports the cycle in which an IRQ_STATUS
-  clear and a record response act on the bit. It places that meeting from
-  the measured delays of ``irq_o`` (1 cycle after the clear is accepted to
-  its fall, 2 cycles from the response to its rise, so an offset of -1 at
-  W = 64 with one core) on the assumption that both take the same path to
-  ``irq_o``. The specification allows either outcome at that offset, so
-  only ``unit_ring`` and the assertion in ``slx_regs`` check the rule
-  without that assumption.
+- ``irq``, ``irq_race`` and ``reorder`` still check ``irq_o`` against a
+  window of 1 to 16 cycles after each event, not against the exact delays of
+  the interrupt timing table of the interface specification. ``irq_race``
+  places the meeting of a clear and a record response from measured delays,
+  so only ``unit_ring`` and the assertion in ``slx_regs`` check the rule that
+  the event wins.
 - No top test yet presents a key word for an ended request that is still
   waiting when its ID is freed, or a halt write that meets a secret dispatch.
   ``unit_key`` and ``unit_ring`` cover both.
@@ -526,7 +535,22 @@ Weaknesses and open points
   manager must answer from the next cycle on.
 - The ID pool is sized for four IDs per core (two staging slots and two
   result slots). A change that lets a core hold more secret jobs at once
-  must grow the ID field, which ``slx_key`` checks at elaboration.
+  must grow the ID field, which ``slx_key`` checks at elaboration. The
+  packet of an ABORTED secret job keeps its ID after the job has left the
+  core and its record has been posted, so while the key result stream is
+  stalled a new secret request can wait for a free ID.
+- A job whose reduction has ended and that waits in ``slx_seq`` for a free
+  result slot is not stopped by an abort. If both slots of its core hold
+  secret results of another context and the key manager holds
+  ``key_out_ready_i`` low, the record of the aborting context waits for the
+  key manager. Ending such a job as ABORTED is a change to ``slx_seq``,
+  which has not been made.
+- No top test stalls the key result stream on one context's packet while
+  another context aborts. ``unit_cpl`` holds the key port's ready low while
+  every context aborts and checks that every record is still posted and
+  every packet follows once the stall ends. Its stand-in cores produce
+  secret jobs that end ABORTED in that phase, because a finished secret job
+  waiting for a slot is the ``slx_seq`` case above.
 - The cycle count of a constant-time secret job includes the key manager's
   answer and the key result stream's backpressure, so it is fixed only for a
   key manager of fixed timing.
