@@ -77,6 +77,9 @@ SLX_DENSITY_slx_dma = 0.40
 # select). Its first detailed-routing pass at 45% left 13,473 violations.
 SLX_UTILIZATION_slx_red = 30
 SLX_DENSITY_slx_red = 0.40
+# slx_cpa left 3,951 violations after the first routing pass at 45%.
+SLX_UTILIZATION_slx_cpa = 30
+SLX_DENSITY_slx_cpa = 0.40
 export CORE_UTILIZATION = $(or $(SLX_UTILIZATION_$(DESIGN)),45)
 export PLACE_DENSITY = $(or $(SLX_DENSITY_$(DESIGN)),0.55)
 export MACRO_PLACE_HALO = 2 2

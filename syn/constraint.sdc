@@ -28,7 +28,7 @@ set reset_flop_inputs [dict create \
   slx_cpa {negate_i zero_data_i double_b_i} \
   slx_chk {port_addr_i power_residue_i sign_i inverse_k_i} \
   slx_ctl {zero_a_i zero_b_i} \
-  slx_seq {word_valid_i word_last_i zero_a_i zero_b_i cpa_sign_a_i cpa_sign_b_i
+  slx_seq {word_valid_i word_last_i zero_a_i zero_b_i ctl_upset_i cpa_sign_a_i cpa_sign_b_i
     chk_check_done_i chk_check_ok_i chk_port_ok_i chk_inverse_done_i chk_inverse_ok_i
     dbg_halt_i dbg_step_i} \
   slx_dbg {job_i select_i register_i word_i delta_i count_i} \
