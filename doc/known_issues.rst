@@ -48,17 +48,22 @@ Failing checks
 --------------
 
 No check of ``make ci`` is known to fail. The mutant rows m01, m06 and m22
-pass on the equivalence proofs named in the proof column of the mutant
-table, and m04 on its waiver.
+pass on the SymbiYosys equivalence proofs that ``make ci`` runs as the checks
+``mutant_proof_m01``, ``mutant_proof_m06`` and ``mutant_proof_m22``, and m04
+on its waiver.
 
-- ``make mutants`` takes the proof column as given and does not rerun the
-  proofs. A change to ``slx_ctl`` or ``slx_chk`` that broke an equivalence
-  would leave its row passing until ``make mutant-proofs`` is run, and that
-  target is not part of ``make ci``.
-- The mutant proofs are SymbiYosys miters, not eqy or mcy runs. The
-  induction of eqy assumes that matched signals are always equal, and the
-  registers that differ in these rows are equal only in some states.
 - m04 remains waived on reasoning alone, with no proof.
+- A cancelled secret job whose key request was accepted gets no result
+  packet, and its ID is never freed, because the error path of ``slx_cpl``
+  sends nothing to the key port. Repeated aborts of secret jobs would use up
+  the IDs and stop every later secret job. ``slx_cpl`` must send the
+  status-only packet of the specification for an error-path job that has
+  ``key_valid`` set. In a trial build in which ``slx_ring`` accepts cancels
+  into its error path, ``key_abort``, ``key_result_id`` and ``key_debug``
+  fail on this at two cores and W = 64 (request IDs without a packet), and
+  ``key_stale`` at one core stops on the ``IdBound`` assertion of
+  ``slx_key``. The other staging, abort and key tests run there at W = 64
+  pass.
 
 Proofs not closed
 -----------------
@@ -102,45 +107,51 @@ before the ring step, which adds about a minute).
   ``slx_ring`` and the whole ``slx_cpl`` together. The result slots, the
   write path and the notice that ``slx_cpl`` returns to the ring are modelled
   by free inputs and are not proved.
-- Both ordering proofs are bounded (``order_cpl`` at depth 13, ``order_ring``
-  at depth 24), and AbortEnds has no passing proof. Its bound of 36 cycles was
-  worked out from the RTL, not found by a tool. With the core ready again
-  within 2 cycles (``SLX_FV_CORE_READY``), the longest abort of the ring
-  harness has both jobs of the aborted context behind two jobs of the other
-  context, with 15 descriptor beats still to come at one every other cycle.
-  The context then stays in ABORTING for at most 35 cycles. A run that reaches
-  this case from reset needs at least 47 steps, and at depth 24 no abort can
-  last 36 cycles. A deeper abc bmc3 run with the bound at 34 was stopped at
-  step 28, because each step took about half as long again as the one before
-  (step 28 alone took over 3 minutes). The same reasoning gives 17 cycles for
-  an abort of one job, which the harness confirms. With the core ready rule it
-  fails at step 22 with the bound at 17 and passes to depth 25 with the bound
-  at 18. Without the rule and with the bound at 16 it fails at step 21.
-- The ring offers a job to a core only while that core is ready, and the head
-  of the fetch buffer waits while every core is busy. An abort therefore also
-  waits for the jobs of other contexts fetched ahead of its own, until a core
-  takes them. This wait can last the rest of the longest job on a core, and
-  a secret job at the head waits for as long as every core is halted by
-  debug. The interface specification now counts the abort time from the end
-  of this wait. Without the core ready rule the ring harness has no abort
-  bound at all, so no proof covers the wait, and no test measures it.
-- ``check:formal_order_pdr``: both tasks timed out undecided, each after its
-  own 30 minutes on one core shared with other jobs. In the cpl task abc pdr
-  proved 3 of its 13 assertions and reached frame 16 on the rest. In the ring
-  task, with the 36-cycle bound and the core ready rule, it proved 5 of 21 and
-  reached frame 31. The sby timeout counts from the start of the whole file,
-  so with ``JOBS=1`` the ring task gets no time after the cpl task, and in
-  that run sby did not exit after its timeout until it was stopped by hand.
-  ``scripts/formal.sh`` now stops a file with a timeout option 5 minutes past
-  it.
-- The constant-time proof had not been run since the debug unit reached the
-  core, and its file list lacked ``slx_dbg``, so it no longer elaborated.
-  With the unit added and the debug request tied idle, the errors task
-  passes at depth 104 (85 minutes on one shared core, 63 minutes of CPU).
-  Its assumptions allow ST_DONE in both copies, so it covers every trace of
-  the valid task too. The valid task was stopped after clearing 89 of its
-  104 steps with no counterexample, because it ran at low priority and
-  could not finish in the time we had.
+- Both ordering proofs in ``make ci`` are bounded (``order_cpl`` at depth 13,
+  ``order_ring`` at depth 16). The core of the ring harness may now stay
+  busy for ever, and the only liveness rules are the read DMA, the error
+  path and, for a context that is aborting, the completion writer, each
+  answering within 2 cycles. AbortEnds has a bound of 37 cycles, worked out
+  from the RTL. The longest abort takes 36 cycles and ends near
+  step 47, so depth 16 does not reach it. Depth 16 took 104 s with smtbmc
+  yices on the loaded machine, and a depth-20 run was stopped after 7
+  minutes at step 19, so the CI run was cut to 16.
+- ``check:formal_order_ring_deep``: the same harness at depth 50, which
+  reaches the longest abort, has not finished. On the loaded machine smtbmc
+  took about a minute per step near step 18, so the run needs well over an
+  hour, and it is in ``make formal`` only.
+- The abort bound of the interface specification is worked out by reading
+  ``slx_ring``, ``slx_stage``, ``slx_cpl`` and ``slx_dma``, counting each burst
+  that can be answered before the last record of the context as one memory
+  latency. It is loose by design and has not been proved. The count takes one
+  record of every other context ahead of each record of the aborting
+  context, which is what the round-robin read of the reorder storage gives.
+  A record that arrives in order bypasses that storage and can take the last
+  place in the post FIFO first, and no limit on such bypasses has been
+  shown.
+- The top tests ``abort_blocked``, ``abort_key``, ``abort_halted`` and
+  ``weights`` of design review rows 15 to 19 are not written yet, and no top
+  test measures the abort bound. The ``unit_ring`` cases of the same names
+  (without ``abort_key``) run the ring against a stand-in, where the aborts
+  took 7 and 5 cycles.
+- ``check:formal_order_pdr``: both tasks time out undecided. The cpl task
+  ran 30 minutes on one shared core, proved 3 of its 13 assertions and
+  reached frame 16 on the rest. The ring task on the current ring, with the
+  core free to stay busy and the 37-cycle bound, was run alone for 45
+  minutes on one core of the loaded machine and stopped undecided, with 27
+  of its 56 assertions proved and frame 30 reached. Which of them were
+  proved was not recorded. The sby timeout counts from the start of the
+  whole file, so with ``JOBS=1`` the ring task gets no time after the cpl
+  task, and in an earlier run sby did not exit after its timeout until it
+  was stopped by hand. ``scripts/formal.sh`` now stops a file with a timeout
+  option 5 minutes past it.
+- The constant-time proof passes both tasks at depth 104 on the RTL with
+  the debug unit and the debug request tied idle. The errors task took 85
+  minutes on one shared core (63 minutes of CPU). The valid task ran alone
+  on a core of its own on the RTL of commit 5907d07 and passed in 60 minutes
+  (56 minutes of CPU). The ``slx_ctl`` and ``slx_seq`` changes for the upset
+  checks of the op register, delta and the result token came later, and
+  neither task has been run on them. ``make ci`` does not run this proof.
 - On the RTL with the debug unit, shift, zero, algebra, the Bezout step, run
   and hold tasks and all eight termination cases pass. The step tasks took
   10 minutes in all.
@@ -422,8 +433,14 @@ fail or have not run:
   +5.2 ps). The unit is 13,809 cells with 2,975 hold buffers (17,940
   instances). The first pass of detailed routing left 4,533 violations after
   23 minutes, and the run was stopped for time in the first repair pass at
-  3,409. The unit needs an RTL change, for example a registered key
-  request.
+  3,409. The key request is now loaded into flops from the next slot
+  state, and only ``key_req_valid_o`` still sees ``abort_i``, through the
+  select of the registered context and one AND gate. Synthesized alone at
+  W = 128 with an ideal clock (``syn/synth.sh slx_stage rtl/top.f W=128
+  NUM_CTX=8``), the worst path is now ``abort_i`` to ``key_req_valid_o``
+  with +469.9 ps, where the old RTL had +217.4 ps to ``key_req_words_o``.
+  The unit grew from 13,792 to 14,818 cells, mostly for the cancel output.
+  The layout has not been rerun on that RTL.
 - ``check:pnr_slx_cpa``: detailed routing did not finish. After global
   routing the setup slack at WC was +151.8 ps and the hold slack +5.1 ps,
   with 15,695 cells and 658 hold buffers (17,241 instances). The first pass
@@ -446,8 +463,48 @@ about 50 cycles after the doorbell. Traced back from ``m_axi_awvalid_o``,
 that X leads into the core and not to a flop without reset in ``slx_cpl``
 or the DMA.
 
+We traced the X into the core on small netlists from the same synthesis
+script: ``slx_red_bezout`` at W = 8 with the parameters of y (``syn/synth.sh
+slx_red_bezout rtl/common.f rtl/core.f W=8 Minus=0 Primary=0 InitOne=0``,
+787 cells) and ``slx_red`` at W = 8 flattened (``SYNTH_UNITS=""``, 5,440
+cells). With every flop, constant and partner input at X and only the init
+line selected, the sum vector of y is still all X after the clock, while its
+carry vector becomes zero. In the flattened ``slx_red``, a clear, a constant
+load and the init leave the sum vectors of all four Bezout variables X, and
+with them the top two bits of a and b and both zero flags, which is how the
+X reaches the control. An evaluation of the netlist that is exact for each
+cell (every X input tried at 0 and 1 against the Liberty function) gives the
+same X as the Icarus models, so no cell model is pessimistic. The X comes
+from the structure that synthesis builds:
+
+- The shift-by-3 lines for k = -2 and k = +2 (select lines 8 and 12) read the
+  same tree bit in opposite polarity, because a negative multiple enters its
+  tree inverted. At bit 5 of the trees of y this bit is
+  z = s[5] ^ c[5] ^ b0[4], with s and c the state of y.
+- Synthesis shares z between the two lines and builds ``sel[8] & !z |
+  sel[12] & z`` as an ``OA21x2_ASAP7_75t_R`` (instance ``_1253_``, with
+  ``A1 = sel_i[8]``, ``A2 = z`` from an ``XNOR2x2`` and ``B`` from a
+  ``NAND2x1`` of ``!sel_i[12]`` and z). The data bit z has become the select
+  of a mux between two select lines.
+- With both lines at 0 this cell computes z & !z. That is 0 for either value
+  of z but X in three-valued simulation. It is the first cell at which the X
+  passes a known select. The other nets that are X but constant start at
+  ``AO221x1`` and ``OA21x2`` cells of the same kind.
+
+The RTL reads only the selected line, because each candidate is ANDed with
+its own select bit and the init and clear candidates are constants. No
+register that the job start leaves unloaded reaches the next state, so the
+RTL is not changed and the gate-level run keeps its two random power-up
+states. A run from X would need reset state flops in ``slx_red``, which the
+datapath avoids, or a netlist that keeps the select gates apart.
+
 Weaknesses and open points
 --------------------------
+
+- The mutant proofs stop at a wall-clock timeout of 900 s. On a machine
+  loaded far past its cores, the m22 miter once reached it after 31 s of
+  CPU, and ``mutant_proof_m22`` then fails. Run alone on one core it passes
+  in 158 to 184 s.
 
 - The job parity turns every upset of the held job token into FAULT, also in
   fields that are no longer read, so some jobs that would have completed
