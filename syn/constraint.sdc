@@ -37,10 +37,10 @@ set reset_flop_inputs [dict create \
   slx_regs {debug_en_i irq_done_i irq_error_i count_done_i count_error_i count_fault_i
     count_rerun_i key_dropped_i} \
   slx_stage {rd_beat_valid_i disp_valid_i} \
-  slx_ring {cfg_i abort_req_i bad_pointer_i rd_beat_valid_i notice_valid_i
+  slx_ring {cfg_i abort_req_i bad_pointer_i rd_beat_valid_i cancel_valid_i notice_valid_i
     record_error_valid_i} \
   slx_dma {rd_req_valid_i wr_req_valid_i} \
-  slx_key {key_timeout_i}]
+  slx_key {key_timeout_i stage_req_slot_i stage_req_ctx_i}]
 set data_flop_inputs [dict create \
   slx_red {triple_word_a_i triple_word_b_i} \
   slx_cpa {read_word_i const_low_a_i const_low_b_i} \
@@ -51,7 +51,8 @@ set data_flop_inputs [dict create \
   slx_cpl {err_job_i wr_done_i} \
   slx_stage {rd_beat_i disp_job_i} \
   slx_ring {rd_beat_i notice_ctx_i record_error_ctx_i} \
-  slx_dma {rd_req_i wr_req_i}]
+  slx_dma {rd_req_i wr_req_i} \
+  slx_key {stage_req_handle_i stage_req_words_i}]
 set unit [current_design]
 foreach {lists delay} [list $reset_flop_inputs $reset_flop_delay $data_flop_inputs $data_flop_delay] {
   if {[dict exists $lists $unit]} {
