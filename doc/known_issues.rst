@@ -384,69 +384,61 @@ the first pass of detailed routing. At 30% the first pass left 1,604, the
 first repair pass 185, and routing converged in 28 minutes on two threads.
 The unit carries 1,891 hold buffers.
 
-The runs since ``slx_seq`` used the RTL at commit 3b21198. These checks
-fail or have not run:
+The five units above ran with 20 ps on every data input, which is stricter
+than the flop-driven delays, so their figures stand. The runs below used the
+current constraints with the sparser floorplan (30% and 0.40), two threads
+for ``slx_red`` and one for the others. ``slx_cpa``, ``slx_regs`` and
+``slx_stage`` ran beside ``slx_red``. These checks fail or have not run:
 
-- ``check:pnr_slx_regs``: setup fails at WC before routing. The doorbell and
-  completion-head checks take ``status_i`` of the written context through a
-  subtraction and a compare into ``write_ok``, which enables the context
-  configuration flops. With the 30% input delay this missed by 19.9 ps after
-  clock tree synthesis in a run at 30% utilization, and by 50.2 to 74.8 ps
-  at 1,257 endpoints during the repair after global routing, where it was
-  stopped. A second run at 45% missed by 22.3 ps at 1,193 endpoints in the
-  repair after clock tree synthesis and was stopped for time. The floorplan
-  is therefore not the cause, and the unit needs an RTL change, for example
-  checks on a registered copy of the status. An earlier run at 45%, with the
-  reset minimum at 20 ps, was stopped after 80 minutes of detailed routing
-  with 4,104 violations open. The RTL now registers the result of both
-  checks and performs the write a cycle later. Synthesis of the unit alone
-  (``syn/synth.sh slx_regs`` at W = 128, one core, eight contexts, before
-  placement) gives +226.7 ps on the check into the registered result and
-  +464.2 ps from ``status_i`` to the configuration outputs, which had
-  +158.2 ps before the change. The unit has not been laid out since.
-- ``check:pnr_slx_chk``: setup fails at WC from ``power_residue_i`` through
-  the rotation of the residue of g into ``port_ok_q``, by 116.9 ps after
-  clock tree synthesis and 156.4 ps after global routing (hold +5.7 ps). In
-  ``slx_core`` this input comes from a flop of ``slx_seq`` and meets the
-  clock, but the unit constraint gives it 30% of the period. The input is
-  fixed from dispatch on, so the rotated residue can be registered inside
-  ``slx_chk``. The first pass of detailed routing left 7,253 violations
-  after 32 minutes, and the run was stopped in the first repair pass.
-- ``check:pnr_slx_red``: detailed routing ran out of memory. After global
-  routing the setup slack at WC was +281.0 ps and the hold slack +6.4 ps,
-  with 36,084 instances. The first pass of detailed routing left 13,473
-  violations, and the router was killed by the kernel at 9.9 GB in its first
-  repair pass, after 61 minutes, while other runs shared the 24 GB of the
-  machine.
-- ``check:pnr_slx_cpl``: detailed routing did not finish. The unit is
-  38,736 cells with three register-file macros, and hold repair added 5,928
-  buffers. After global routing it had 46,288 instances at 50%
-  utilization, +34.5 ps setup slack at WC and +5.0 ps hold slack. The first
-  pass of detailed routing left 11,157 violations after 55 minutes, and the
-  run was stopped for time in the first repair pass at 8,558, after 1 hour
-  45 minutes of detailed routing and 12.7 GB of memory.
-- ``check:pnr_slx_stage``: setup fails at WC on the path from ``abort_i``
-  through the choice of the key slot and the word count of its job to
-  ``key_req_words_o``. The path runs from an input to an output, so the two
-  port delays leave it 40% of the period. It missed by 11.6 ps after clock
-  tree synthesis and by 14.2 ps at two endpoints after global routing (hold
-  +5.2 ps). The unit is 13,809 cells with 2,975 hold buffers (17,940
-  instances). The first pass of detailed routing left 4,533 violations after
-  23 minutes, and the run was stopped for time in the first repair pass at
-  3,409. The key request is now loaded into flops from the next slot
-  state, and only ``key_req_valid_o`` still sees ``abort_i``, through the
-  select of the registered context and one AND gate. Synthesized alone at
-  W = 128 with an ideal clock (``syn/synth.sh slx_stage rtl/top.f W=128
-  NUM_CTX=8``), the worst path is now ``abort_i`` to ``key_req_valid_o``
-  with +469.9 ps, where the old RTL had +217.4 ps to ``key_req_words_o``.
-  The unit grew from 13,792 to 14,818 cells, mostly for the cancel output.
-  The layout has not been rerun on that RTL.
+- ``check:pnr_slx_red``: detailed routing did not finish. After global
+  routing the setup slack at WC was +292.9 ps and the hold slack +5.7 ps,
+  with 38,789 instances and 1,008 hold buffers. The first pass of detailed
+  routing left 12,729 violations after 45 minutes, most of them end-of-line
+  keep-out on M2 (7,221), and the first repair pass 2,621. The router
+  peaked at 12.4 GB. At 45% the first pass had left 13,473, and that run
+  was killed by the kernel at 9.9 GB while other runs shared the machine.
+- ``check:pnr_slx_regs``: detailed routing did not finish. On the RTL that
+  registers the doorbell and completion-head checks, the setup slack after
+  global routing was +3.0 ps at WC and the hold slack +5.8 ps, with 19,428
+  instances and 1,325 hold buffers. The worst path runs from ``core_busy_i``
+  (30% of the period) through the carry chain of the 32-bit busy counter
+  into ``busy_q[31]``, so routing parasitics may still take it negative.
+  Registering ``core_busy_i`` would give it most of a cycle. The run was
+  stopped at 30% of the first pass of detailed routing, with 894 violations,
+  when free memory fell to 0.7 GB beside ``slx_red``. On the RTL before the
+  change, setup failed by up to 74.8 ps at 1,257 endpoints after global
+  routing. Synthesis of the unit alone on the new RTL (``syn/synth.sh
+  slx_regs`` at W = 128, one core, eight contexts, before placement) gives
+  +226.7 ps on the check into the registered result and +464.2 ps from
+  ``status_i`` to the configuration outputs.
+- ``check:pnr_slx_stage``: detailed routing has not run. On the RTL with the
+  registered key request, the setup slack after global routing was +42.6 ps
+  at WC and the hold slack +5.2 ps, with 18,725 instances and 2,123 hold
+  buffers (2,975 on the old RTL and constraints). The run was stopped as
+  detailed routing began, for memory. On the old RTL, setup failed by
+  14.2 ps from ``abort_i`` to ``key_req_words_o``, and the first pass of
+  detailed routing at 45% left 4,533 violations. Only ``key_req_valid_o``
+  still sees ``abort_i``, and synthesized alone at W = 128 with an ideal
+  clock (``syn/synth.sh slx_stage rtl/top.f W=128 NUM_CTX=8``) that path has
+  +469.9 ps. The unit grew from 13,792 to 14,818 cells, mostly for the
+  cancel output.
 - ``check:pnr_slx_cpa``: detailed routing did not finish. After global
-  routing the setup slack at WC was +151.8 ps and the hold slack +5.1 ps,
-  with 15,695 cells and 658 hold buffers (17,241 instances). The first pass
-  of detailed routing left 3,951 violations after 19 minutes, and the run
-  was stopped for time at 80% of the first repair pass, with 1,230 open.
-- ``check:pnr_slx_ring`` has not run on these constraints, for lack of time.
+  routing the setup slack at WC was +173.4 ps and the hold slack +5.8 ps,
+  with 17,277 instances and 624 hold buffers. The run was stopped at 70% of
+  the first pass of detailed routing, with 1,244 violations, because free
+  memory beside ``slx_red`` fell to 2.2 GB. An earlier run at 45% left
+  3,951 violations after its first pass and was stopped for time at 80% of
+  the first repair pass, with 1,230 open.
+- ``check:pnr_slx_chk``: not laid out on the RTL that registers the rotated
+  residue. On the old RTL, setup failed at WC by 156.4 ps after global
+  routing, from ``power_residue_i`` into ``port_ok_q``, and the first pass of
+  detailed routing left 7,253 violations.
+- ``check:pnr_slx_cpl``: not laid out on the split RTL. On the unsplit RTL
+  (38,736 cells, three register-file macros, 5,928 hold buffers, 50%
+  utilization) the setup slack after global routing was +34.5 ps at WC and
+  the hold slack +5.0 ps. Detailed routing was stopped for time at 8,558
+  violations after 1 hour 45 minutes and 12.7 GB.
+- ``check:pnr_slx_ring``: not laid out on the RTL of the dispatch change.
 - ``slx_core`` at W = 64 is 74,156 cells, past the 60,000 cells that fill
   18 GB, so ``make pnr`` lays out its own units at W = 64 instead, each below
   40,000 cells.
