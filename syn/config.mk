@@ -73,8 +73,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # violations open when it was stopped.
 SLX_UTILIZATION_slx_dma = 30
 SLX_DENSITY_slx_dma = 0.40
-# slx_red is wire-bound (23 candidates per Bezout variable into each late
-# select). Its first detailed-routing pass at 45% left 13,473 violations.
+# slx_red left 13,473 violations after the first routing pass at 45%, and
+# 12,729 at 30%, most of them end-of-line keep-out on M2.
 SLX_UTILIZATION_slx_red = 30
 SLX_DENSITY_slx_red = 0.40
 # slx_cpa left 3,951 violations after the first routing pass at 45%.
