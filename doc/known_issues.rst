@@ -387,16 +387,21 @@ The unit carries 1,891 hold buffers.
 The five units above ran with 20 ps on every data input, which is stricter
 than the flop-driven delays, so their figures stand. The runs below used the
 current constraints with the sparser floorplan (30% and 0.40), two threads
-for ``slx_red`` and one for the others. ``slx_cpa``, ``slx_regs`` and
-``slx_stage`` ran beside ``slx_red``. These checks fail or have not run:
+for ``slx_red`` and one for the others, except ``slx_ring`` at 45% and 0.55.
+``slx_cpa``, ``slx_regs``, ``slx_stage`` and ``slx_ring`` ran beside
+``slx_red``. These checks fail or have not run:
 
 - ``check:pnr_slx_red``: detailed routing did not finish. After global
   routing the setup slack at WC was +292.9 ps and the hold slack +5.7 ps,
   with 38,789 instances and 1,008 hold buffers. The first pass of detailed
   routing left 12,729 violations after 45 minutes, most of them end-of-line
-  keep-out on M2 (7,221), and the first repair pass 2,621. The router
-  peaked at 12.4 GB. At 45% the first pass had left 13,473, and that run
-  was killed by the kernel at 9.9 GB while other runs shared the machine.
+  keep-out on M2 (7,221). The repair passes brought this to 2,621 and then
+  2,046, and the run was stopped for time in the third, after 2 hours 24
+  minutes of detailed routing, with the router at a peak of 12.6 GB. At 45%
+  the first pass had left 13,473, and that run was killed by the kernel at
+  9.9 GB while other runs shared the machine. The sparser floorplan barely
+  changed the count, so the violations are local to the M2 pin access and
+  not a matter of congestion.
 - ``check:pnr_slx_regs``: detailed routing did not finish. On the RTL that
   registers the doorbell and completion-head checks, the setup slack after
   global routing was +3.0 ps at WC and the hold slack +5.8 ps, with 19,428
@@ -438,7 +443,12 @@ for ``slx_red`` and one for the others. ``slx_cpa``, ``slx_regs`` and
   utilization) the setup slack after global routing was +34.5 ps at WC and
   the hold slack +5.0 ps. Detailed routing was stopped for time at 8,558
   violations after 1 hour 45 minutes and 12.7 GB.
-- ``check:pnr_slx_ring``: not laid out on the RTL of the dispatch change.
+- ``check:pnr_slx_ring``: global routing has not finished. On the RTL of the
+  dispatch change the unit is 20,845 cells. After clock tree synthesis at
+  45% utilization the setup slack at WC was +55.3 ps and the hold slack
+  +5.0 ps, with 27,116 instances. Hold repair added 3,120 buffers for 2,543
+  endpoints below the margin. The run was stopped for time in global
+  routing.
 - ``slx_core`` at W = 64 is 74,156 cells, past the 60,000 cells that fill
   18 GB, so ``make pnr`` lays out its own units at W = 64 instead, each below
   40,000 cells.

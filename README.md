@@ -174,7 +174,7 @@ and no result backpressure.
 | `slx_ctl` control path at W = 1,024 timed alone, low-bit flops of `slx_red` to the select copies | slack at least 0 at 1,739 ps | +459.9 ps | `make synth` |
 | Worst setup slack, `slx_top` W = 128 one core (245,839 cells), slow corner, before placement | at least 0 | +183.1 ps, no failing endpoint (before the two `slx_chk` path fixes: -262.7 ps at 6 endpoints) | `make synth` |
 | Worst setup slack after the fixes, `slx_core` W = 128 with the Bezout variables as black boxes (64,602 cells), slow corner, before placement | at least 0 | +179.6 ps, no failing endpoint | `make synth` |
-| Layout, every unit at its `make pnr` size: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | not met. `slx_key` and `slx_dma` (one core) and `slx_ctl`, `slx_dbg` and `slx_seq` (W = 64) are routed with no violation, with +46.0, +188.0, +41.2, +444.2 and +118.2 ps setup slack at WC and +2.3, +1.7, +2.7, +2.9 and +0.2 ps hold slack at BC. `slx_red`, `slx_cpa` (both W = 64), `slx_regs` and `slx_stage` meet setup and hold after global routing (+292.9, +173.4, +3.0 and +42.6 ps setup at WC) but did not finish detailed routing. `slx_chk`, `slx_cpl` and `slx_ring` have not been laid out on their current RTL (see the known issues) | `make pnr` |
+| Layout, every unit at its `make pnr` size: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | not met. `slx_key` and `slx_dma` (one core) and `slx_ctl`, `slx_dbg` and `slx_seq` (W = 64) are routed with no violation, with +46.0, +188.0, +41.2, +444.2 and +118.2 ps setup slack at WC and +2.3, +1.7, +2.7, +2.9 and +0.2 ps hold slack at BC. `slx_red`, `slx_cpa` (both W = 64), `slx_regs` and `slx_stage` meet setup and hold after global routing (+292.9, +173.4, +3.0 and +42.6 ps setup at WC) but did not finish detailed routing. `slx_ring` meets setup and hold after clock tree synthesis (+55.3 ps at WC) and was stopped in global routing. `slx_chk` and `slx_cpl` have not been laid out on their current RTL (see the known issues) | `make pnr` |
 | Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` |
 | Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 99.84% (617 of 618) | `make faults` |
 | Same at W = 64 | at least 99% | not met. 98.97% (288 of 291), the three misses are on `ctl.op_q` (see the known issues) | `make faults` |
