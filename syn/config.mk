@@ -73,6 +73,19 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # violations open when it was stopped.
 SLX_UTILIZATION_slx_dma = 30
 SLX_DENSITY_slx_dma = 0.40
+# slx_red left 13,473 violations after the first routing pass at 45%, and
+# 12,729 at 30%, most of them end-of-line keep-out on M2.
+SLX_UTILIZATION_slx_red = 30
+SLX_DENSITY_slx_red = 0.40
+# slx_cpa left 3,951 violations after the first routing pass at 45%.
+SLX_UTILIZATION_slx_cpa = 30
+SLX_DENSITY_slx_cpa = 0.40
+# slx_regs had 4,104 violations open after 80 minutes of routing at 45%.
+SLX_UTILIZATION_slx_regs = 30
+SLX_DENSITY_slx_regs = 0.40
+# slx_stage left 4,533 violations after the first routing pass at 45%.
+SLX_UTILIZATION_slx_stage = 30
+SLX_DENSITY_slx_stage = 0.40
 export CORE_UTILIZATION = $(or $(SLX_UTILIZATION_$(DESIGN)),45)
 export PLACE_DENSITY = $(or $(SLX_DENSITY_$(DESIGN)),0.55)
 export MACRO_PLACE_HALO = 2 2
