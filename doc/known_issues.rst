@@ -110,6 +110,10 @@ before the ring step, which adds about a minute).
   one core of the loaded machine passed steps 0 to 21 and was stopped after
   40 minutes, with step 22 still with the solver after 10 minutes. It is in
   ``make formal`` only.
+- The ring properties, AbortEnds included, run as SVA in ``unit_ring`` but
+  are not bound in the top-level testbench. Their abort bound is the one of
+  the two-context harness, not the specification's ``C + k*L + S``, so the
+  top tests check that bound from the ports instead.
 - The abort bound of the interface specification is worked out by reading
   ``slx_ring``, ``slx_stage``, ``slx_cpl`` and ``slx_dma``, counting each burst
   that can be answered before the last record of the context as one memory
