@@ -571,21 +571,24 @@ Results
 ~~~~~~~
 
 ``make ci`` ran every unit, core and top-level test of ``make test`` with
-coverage on, on a clean clone pinned to two cores, and the check passed with
-these figures:
+coverage on, on a clean clone pinned to two cores. The coverage check of that
+run stopped on ``slx_stage.sv``, which now holds instances only and has no
+points, and passed with these figures once that file was excluded like
+``slx_top.sv`` (``scripts/coverage.sh 90`` on the same data):
 
 =================================  ===================  ======
 Points                             Covered              Target
 =================================  ===================  ======
-Lines of ``rtl/``                  1,352 of 1,375       90%
-                                   (98.3%)
-Branches of ``rtl/``               968 of 998 (97.0%)   90%
-Covergroup bins and RTL cover      479 of 479, and 2    all
+Lines of ``rtl/``                  1,462 of 1,481       90%
+                                   (98.7%)
+Branches of ``rtl/``               1,085 of 1,114       90%
+                                   (97.4%)
+Covergroup bins and RTL cover      492 of 492, and 2    all
 properties                         excluded
 =================================  ===================  ======
 
-The 53 missed lines and branches are listed in ``build/coverage/missed.txt``
-after the run. Most of them are in ``slx_ctl`` (20), ``slx_seq`` (12) and
+The 48 missed lines and branches are listed in ``build/coverage/missed.txt``
+after the run. Most of them are in ``slx_ctl`` (20), ``slx_seq`` (9) and
 ``slx_chk`` (8).
 
 Proofs

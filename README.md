@@ -186,8 +186,8 @@ and no result backpressure.
 | Abort of a context at the top level, counted from the accepted CTX_CTRL.abort write, with other contexts' jobs running, fetched ahead, halted or stalled on the key port (`abort_blocked`, `abort_key`, `abort_halted`) | within C + k*L + S of the interface specification | longest 60 cycles against bounds of 8,776 to 44,624 cycles, on every build of the top list with two or more contexts | `make ci` (`make test`) |
 | Termination within the constant-time bound, W = 8 | proved, depth stated | PASS, bounded at depth 20 | `make formal` |
 | Constant-time cycle count independent of the data, W = 8 | proved | PASS at depth 104, both tasks (valid 60 minutes, errors 85 minutes, one core each) | `make formal` |
-| Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.3% of lines (1,352 of 1,375), 97.0% of branches (968 of 998) | `make ci` (`make coverage`) |
-| Covergroup bins of the unit, core and top-level testbenches and RTL cover properties | every bin hit or excluded | 479 of 479, 2 excluded with their reasons | `make ci` (`make coverage`) |
+| Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.7% of lines (1,462 of 1,481), 97.4% of branches (1,085 of 1,114) | `make ci` (`make coverage`) |
+| Covergroup bins of the unit, core and top-level testbenches and RTL cover properties | every bin hit or excluded | 492 of 492, 2 excluded with their reasons | `make ci` (`make coverage`) |
 
 The constant-time bound study (`make nct`) runs every pair exhaustively up to
 w = 8 in its quick form and to w = 12 in full, and an annealing search at 16
