@@ -124,8 +124,9 @@ before the ring step, which adds about a minute).
   place in the post FIFO first, and no limit on such bypasses has been
   shown.
 - The top tests ``abort_blocked``, ``abort_key`` and ``abort_halted`` check
-  every abort against the bound of the specification, and the longest abort
-  they saw was 60 cycles, far inside bounds of 8,776 to 44,624 cycles. The
+  every abort against the bound of the specification. In the last two-core
+  ``make ci`` run the longest of 35 aborts took 52 cycles, far inside bounds
+  of 8,552 to 48,014 cycles. The
   bound itself is not reached by any test, so its terms are checked only for
   being large enough in these runs.
 - ``check:formal_order_pdr``: both tasks time out undecided. The cpl task

@@ -79,13 +79,14 @@ is installed. `.ci/run` installs ccache if it is missing.
 
 `make ci` must finish within 60 minutes on two cores. `.ci/run` on a clean
 clone with an empty HOME, pinned to two cores of an 8-core machine whose
-other cores ran layout jobs (`taskset -c 0,1`, so `JOBS` is 2), took 58
-minutes (3,494 s) and passed 307 checks, with little margin left. The
-top-level tests, most of it the nine testbench builds, take the largest
-share, followed by the core vector runs and the 38 mutant rows. That run
-came before the second lane, the parallel unit tests, the widest-first order
-of the core builds and runs, and ccache, and `make ci` has not been run in
-full since. `JOBS` defaults to the number of cores
+other cores ran layout jobs (`taskset -c 0,1`, so `JOBS` is 2), took 57
+minutes (3,420 s) with the second lane, the parallel unit tests and ccache.
+It passed 341 checks and failed 2, which were fixed after the run and rerun
+alone: `formal_order_cpl` lacked the AXI package in its file list (PASS in
+18 s), and the coverage check stopped on the structural `slx_stage.sv`,
+which is now excluded like `slx_top.sv` (PASS on the same data). The
+top-level tests take the largest share, followed by the core vector runs
+and the 42 mutant rows (690 s). `JOBS` defaults to the number of cores
 that `nproc` reports.
 
 Every check writes its elapsed seconds to `build/times.txt`. The Verilator
@@ -183,7 +184,7 @@ and no result backpressure.
 | Shift and zero-detect lemmas against plain arithmetic, W = 8 | proved | PASS | `make ci` (`make formal-ci`) |
 | Exactly-once, in-order records per context, two contexts, small rings (`order_cpl`, `order_ring`) | proved, depth stated | PASS, bounded at depth 13 and 16, with the cores of the ring harness free to stay busy; the unbounded `order_pdr` runs timed out undecided (cpl 30 minutes, ring 45 minutes with 27 of 56 assertions proved) | `make ci` (`make formal-ci`), `make formal` |
 | Abort ends within a bound, same harness | proved, depth stated | not met. The harness bound of 37 cycles is worked out from the RTL and its longest abort ends near step 47. Depth 16 passes and does not reach it, and the depth-50 run passed steps 0 to 21 in 40 minutes before it was stopped | `make formal` |
-| Abort of a context at the top level, counted from the accepted CTX_CTRL.abort write, with other contexts' jobs running, fetched ahead, halted or stalled on the key port (`abort_blocked`, `abort_key`, `abort_halted`) | within C + k*L + S of the interface specification | longest 60 cycles against bounds of 8,776 to 44,624 cycles, on every build of the top list with two or more contexts | `make ci` (`make test`) |
+| Abort of a context at the top level, counted from the accepted CTX_CTRL.abort write, with other contexts' jobs running, fetched ahead, halted or stalled on the key port (`abort_blocked`, `abort_key`, `abort_halted`) | within C + k*L + S of the interface specification | longest 52 cycles against bounds of 8,552 to 48,014 cycles (35 aborts in the last two-core `make ci` run), on every build of the top list with two or more contexts | `make ci` (`make test`) |
 | Termination within the constant-time bound, W = 8 | proved, depth stated | PASS, bounded at depth 20 | `make formal` |
 | Constant-time cycle count independent of the data, W = 8 | proved | PASS at depth 104, both tasks (valid 60 minutes, errors 85 minutes, one core each) | `make formal` |
 | Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.7% of lines (1,462 of 1,481), 97.4% of branches (1,085 of 1,114) | `make ci` (`make coverage`) |
