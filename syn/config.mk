@@ -86,6 +86,10 @@ SLX_DENSITY_slx_regs = 0.40
 # slx_stage left 4,533 violations after the first routing pass at 45%.
 SLX_UTILIZATION_slx_stage = 30
 SLX_DENSITY_slx_stage = 0.40
+# slx_ring stopped in global routing at 45% after hold repair had added
+# 3,120 buffers.
+SLX_UTILIZATION_slx_ring = 30
+SLX_DENSITY_slx_ring = 0.40
 export CORE_UTILIZATION = $(or $(SLX_UTILIZATION_$(DESIGN)),45)
 export PLACE_DENSITY = $(or $(SLX_DENSITY_$(DESIGN)),0.55)
 export MACRO_PLACE_HALO = 2 2
