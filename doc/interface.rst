@@ -291,6 +291,10 @@ Offset  Name          Access  Reset        Fields
 
 Counters wrap at 2^32. Writes to them are refused.
 
+BUSYc counts the cycles in which core c is in any state other than SWEEP and
+IDLE (the DBG_STATUS codes). A busy cycle is added to the register two cycles
+after it, which is one cycle later than the same cycle is added to CYCLES.
+
 Context registers
 ~~~~~~~~~~~~~~~~~
 

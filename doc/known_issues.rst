@@ -413,14 +413,15 @@ for ``slx_red`` and one for the others, except ``slx_ring`` at 45% and 0.55.
   instances and 1,325 hold buffers. The worst path runs from ``core_busy_i``
   (30% of the period) through the carry chain of the 32-bit busy counter
   into ``busy_q[31]``, so routing parasitics may still take it negative.
-  Registering ``core_busy_i`` would give it most of a cycle. The run was
-  stopped at 30% of the first pass of detailed routing, with 894 violations,
-  when free memory fell to 0.7 GB beside ``slx_red``. On the RTL before the
-  change, setup failed by up to 74.8 ps at 1,257 endpoints after global
-  routing. Synthesis of the unit alone on the new RTL (``syn/synth.sh
-  slx_regs`` at W = 128, one core, eight contexts, before placement) gives
-  +226.7 ps on the check into the registered result and +464.2 ps from
-  ``status_i`` to the configuration outputs.
+  The run was stopped at 30% of the first pass of detailed routing, with
+  894 violations, when free memory fell to 0.7 GB beside ``slx_red``. On
+  the RTL before the change, setup failed by up to 74.8 ps at 1,257
+  endpoints after global routing. Synthesis of the unit alone on the new
+  RTL (``syn/synth.sh slx_regs`` at W = 128, one core, eight contexts,
+  before placement) gives +226.7 ps on the check into the registered result
+  and +464.2 ps from ``status_i`` to the configuration outputs. Since these
+  runs, the RTL also registers ``core_busy_i`` before the busy counter. The
+  layout has not been repeated on that RTL.
 - ``check:pnr_slx_stage``: detailed routing has not run. On the RTL with the
   registered key request, the setup slack after global routing was +42.6 ps
   at WC and the hold slack +5.2 ps, with 18,725 instances and 2,123 hold

@@ -117,6 +117,10 @@ therefore register the result of the check and perform these writes one
 cycle later, from the registered result. DBG_CTRL writes take the same extra
 cycle for the halt rule.
 
+The busy flag of a core is a decode of the ``slx_seq`` state and arrives
+late, so ``slx_regs`` registers it before the 32-bit busy counter. The
+counter therefore runs one cycle behind the core.
+
 slx_ring
 ~~~~~~~~
 

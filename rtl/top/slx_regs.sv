@@ -194,6 +194,7 @@ module slx_regs
   logic [31:0] faults_q;
   logic [31:0] reruns_q;
   logic [31:0] cycles_q;
+  logic [NUM_CORES-1:0] core_busy_q;
   logic [31:0] busy_q[NUM_CORES];
   slx_ctx_cfg_t cfg_q[NUM_CTX];
   logic [NUM_CTX-1:0] abort_q;
@@ -454,10 +455,17 @@ module slx_regs
     end
   end
 
+  // The busy flag is registered before its counter, because it arrives late as a state
+  // decode in slx_seq and left no setup margin through the 32-bit carry chain.
   for (genvar k = 0; k < NUM_CORES; k++) begin : gen_busy
     always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) busy_q[k] <= '0;
-      else busy_q[k] <= busy_q[k] + 32'(core_busy_i[k]);
+      if (!rst_ni) begin
+        core_busy_q[k] <= 1'b0;
+        busy_q[k] <= '0;
+      end else begin
+        core_busy_q[k] <= core_busy_i[k];
+        busy_q[k] <= busy_q[k] + 32'(core_busy_q[k]);
+      end
     end
   end
 
