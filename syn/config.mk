@@ -90,6 +90,10 @@ SLX_DENSITY_slx_stage = 0.40
 # 3,120 buffers.
 SLX_UTILIZATION_slx_ring = 30
 SLX_DENSITY_slx_ring = 0.40
+# slx_cpl at 45% still had 8,558 violations open after 1 hour 45 minutes of
+# detailed routing.
+SLX_UTILIZATION_slx_cpl = 30
+SLX_DENSITY_slx_cpl = 0.40
 export CORE_UTILIZATION = $(or $(SLX_UTILIZATION_$(DESIGN)),45)
 export PLACE_DENSITY = $(or $(SLX_DENSITY_$(DESIGN)),0.55)
 export MACRO_PLACE_HALO = 2 2
