@@ -446,11 +446,12 @@ module slx_regs
       cycles_q <= '0;
       key_dropped_q <= '0;
     end else begin
-      key_dropped_q <= key_dropped_q + 32'(key_dropped_i);
-      jobs_done_q <= jobs_done_q + 32'(count_done_i);
-      jobs_error_q <= jobs_error_q + 32'(count_error_i);
-      faults_q <= faults_q + 32'(count_fault_i);
-      reruns_q <= reruns_q + 32'(count_rerun_i);
+      // The count inputs only enable their counters, so they stay out of the carry chains.
+      if (key_dropped_i) key_dropped_q <= key_dropped_q + 32'd1;
+      if (count_done_i) jobs_done_q <= jobs_done_q + 32'd1;
+      if (count_error_i) jobs_error_q <= jobs_error_q + 32'd1;
+      if (count_fault_i) faults_q <= faults_q + 32'd1;
+      if (count_rerun_i) reruns_q <= reruns_q + 32'd1;
       cycles_q <= cycles_q + 32'd1;
     end
   end
