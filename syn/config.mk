@@ -102,7 +102,10 @@ export GDS_ALLOW_EMPTY = fake.*
 # TIMING REPAIR
 # Hold is repaired to 5 ps, because detailed routing took up to 2 ps of the
 # hold slack left after global routing.
-export HOLD_SLACK_MARGIN = 5
+# slx_cpa lost 6.5 ps of hold slack on one input path between global routing
+# and the extracted parasitics of the routed design, so it is repaired to 10 ps.
+SLX_HOLD_MARGIN_slx_cpa = 10
+export HOLD_SLACK_MARGIN = $(or $(SLX_HOLD_MARGIN_$(DESIGN)),5)
 export PRE_CTS_TCL = $(SLX_ROOT)/syn/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SLX_ROOT)/syn/repair.tcl
 
