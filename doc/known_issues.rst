@@ -162,67 +162,87 @@ that a flop drives in the full design gets an input delay of 100 ps (the
 clock-to-output delay of a reset flop). Every other port keeps 30% of the
 period.
 
-``slx_top`` at W = 128 with one core, on the RTL with the key unit and the
-debug window, is 246,160 cells (28,652 flops). It failed the clock at six
-endpoints, with a worst slack of -262.7 ps (total -302.1 ps), on two paths
-from ``slx_seq`` into ``slx_chk``:
+We ran the five steps of ``make synth`` one at a time, each pinned to one
+core beside layout runs, with the command of its Makefile line under
+``scripts/run_check.sh``. All five pass. The ``slx_top`` and ``slx_core``
+runs read the RTL that registers ``core_busy_i`` in ``slx_regs`` and lets
+the count inputs of ``slx_regs`` enable their counters. The ``slx_chk``
+change that takes ``sign_i`` out of the port comparison is not in this RTL.
+The three W = 1,024 runs were made before the ``slx_regs`` changes, which
+none of them reads.
 
-- The common power of two went through its mod-61 reduction and then the
-  rotation of the residue of g into the port comparison that sets
-  ``port_ok_o`` (arrival 1,917.9 ps). The power residue is now registered in
-  ``slx_seq``. Its inputs are fixed from dispatch on.
-- The substitute flag steered the coefficient and modulus selects of the
-  inverse check, whose sum then went through the 31-bit resolver adders into
-  ``low1_q`` (-20.0 ps) and ``high1_q`` (-1.4 ps). The coefficient and modulus
-  terms are now registered in ``slx_chk``. They are cleared with the residues.
+The checks and their commands, with the time each took:
 
-We repeated the ``slx_top`` run on the fixed RTL with the halt and key-ID
-changes (``syn/synth.sh slx_top rtl/top.f W=128 NUM_CORES=1``). It is
-245,839 cells and meets the clock with +183.1 ps, from the sequencer state to
-the checker residues (290 endpoints), and the register-port write address
-reaches the context configuration with +265.8 ps. A run of the same command
-in the layout work area was reported to fail by 16.5 ps on that register-port
-path; we could not find which RTL it read, and did not reproduce it.
-The fixed core was also timed alone as ``slx_core`` at W = 128 with the
-Bezout variables as black boxes (``synth_core_w128`` in ``make synth``,
-64,602 cells). It meets the clock with +179.6 ps, from the sequencer state to
-the checker residues. The port comparison now has +353.1 ps, and the
-resolver registers are reached from the product digits with +279.2 ps. In
-that run ``word_valid_i`` is taken as a flop output, as it is in
-``slx_stage``. With 30% of the period on it instead, the run fails by
-84.3 ps into the checker residues.
+- ``synth_ctl_w1024`` (18 s): ``syn/synth.sh slx_ctl rtl/common.f
+  rtl/core.f W=1024``
+- ``synth_bezout_w1024`` (347 s): ``env SYNTH_ABC=fast syn/synth.sh
+  slx_red_bezout rtl/common.f rtl/core.f W=1024``
+- ``synth_red_w1024`` (329 s): ``env SYNTH_ABC=fast
+  SYNTH_BLACKBOX=slx_red_bezout syn/synth.sh slx_red rtl/common.f
+  rtl/core.f W=1024``
+- ``synth_core_w128`` (1,101 s): ``env SYNTH_BLACKBOX=slx_red_bezout
+  syn/synth.sh slx_core rtl/common.f rtl/core.f W=128``
+- ``synth_top_w128_c1`` (2,729 s): ``syn/synth.sh slx_top rtl/top.f W=128
+  NUM_CORES=1``
 
-Every other path of ``slx_top`` met the clock. The worst of them runs from
-the register-port write address to the context configuration (+270.1 ps,
-1,392 endpoints). The DMA, staging, completion and key units have at least
-+487.2 ps, and ``slx_ring`` has +766.0 ps. The cells per unit were:
+``slx_top`` at W = 128 with one core is 251,905 cells (29,432 flops) and
+meets the clock at every endpoint. The worst slack is +125.1 ps, from the
+pass counter of ``slx_seq`` (``pc_q``) through the fold word select of
+``slx_cpa`` into the residues of ``slx_chk`` (``res_sum_q``, 305
+endpoints). Under GNU ``time -v`` no process of the run went above
+0.9 GB. Each unit below has the worst slack of the paths that end in it:
 
-The ``slx_top`` run has not been repeated on the current RTL, which changes
-``slx_ring`` (age-ordered fetch buffer), ``slx_stage`` (split, cancel path,
-registered key request), ``slx_cpl`` (split, abort bypass, status queue),
-``slx_regs`` (registered doorbell check) and the upset checks of the core.
-It needs more memory than was free beside the layout runs. The changed
-units were synthesized alone instead (``slx_ctl`` at W = 1,024 +359.4 ps,
-``slx_chk`` at W = 64 +223.5 ps, ``slx_stage`` at W = 128 +469.9 ps,
-``slx_regs`` at W = 128 +226.7 ps on the new check register, ``slx_key``
-+143.7 ps), each with ``syn/synth.sh`` and the unit's port delays.
+=============  ========  ======  ===========  ============================================
+Unit           Cells     Flops   Worst slack  Worst path
+=============  ========  ======  ===========  ============================================
+``slx_regs``   13,711    1,880   +471.6 ps    write address to the context configuration
+``slx_ring``   20,836    3,861   +800.9 ps    configuration of ``slx_regs`` to ``sq_fetch_q``
+``slx_dma``    8,456     1,756   +714.0 ps    ``m_axi_awready_i`` to a write queue pointer
+``slx_stage``  16,363    2,350   +335.7 ps    ``key_in_valid_i`` to the key request
+``slx_cpl``    62,649    11,711  +606.0 ps    reorder ``expected_q`` to the read payload
+``slx_key``    2,520     383     +568.4 ps    ``key_in_valid_i`` to ``id_epoch_q``
+``slx_red``    71,162    2,334   +895.2 ps    sequencer state to the triple ``a3_q``
+``slx_ctl``    2,233     254     +450.4 ps    ``slx_seq`` to the u select copies
+``slx_cpa``    15,577    1,481   +429.8 ps    job token of ``slx_seq`` to a lane pair sum
+``slx_chk``    29,605    2,177   +125.1 ps    ``pc_q`` of ``slx_seq`` to ``res_sum_q``
+``slx_seq``    6,750     987     +490.5 ps    slot state of ``slx_stage`` to ``ct_count_q``
+``slx_dbg``    2,031     254     +1,004.2 ps  sequencer state to ``chunk_q``
+``slx_top``    12        4       +1,137.3 ps  ``debug_en_i`` to the strap synchronizer
+=============  ========  ======  ===========  ============================================
 
-=============  ========  ========
-Unit           Cells     Flops
-=============  ========  ========
-``slx_regs``   12,838    1,876
-``slx_ring``   22,342    4,011
-``slx_dma``    8,492     1,756
-``slx_stage``  13,712    2,302
-``slx_cpl``    59,756    11,208
-``slx_key``    2,413     383
-``slx_red``    71,388    2,334
-``slx_ctl``    1,869     252
-``slx_cpa``    15,606    1,481
-``slx_chk``    28,959    1,811
-``slx_seq``    6,754     980
-``slx_dbg``    2,020     254
-=============  ========  ========
+The ``slx_top`` row holds the reset and strap synchronizers. The outputs
+of ``slx_top`` have at least +528.4 ps, from the key word read pointer of
+``slx_cpl`` to ``key_out_valid_o``. Other paths of note in this run:
+
+- The carry vectors of the checker residues (``res_carry_q``) are reached
+  with +153.7 ps. The previous run, before the ring, staging, completion
+  and register changes and the upset checks of the core, had +183.1 ps from
+  the sequencer to these residues.
+- The resolver registers of the inverse check are reached from the product
+  digits (``digits_m_q``) with +292.8 ps.
+- The port comparison that sets ``port_ok_o`` has +309.0 ps, from
+  ``cpa_zero_data_o`` of ``slx_seq``.
+- ``key_in_valid_i`` enters with 30% of the period and reaches the key
+  request registers of ``slx_stage`` with +335.7 ps.
+- The register-port write address reaches the context configuration with
+  +471.6 ps (1,392 endpoints). A run of the same command on RTL that was
+  not recorded had been reported to fail by 16.5 ps on this path. It does
+  not fail here.
+- The busy counter of ``slx_regs`` now counts the registered
+  ``core_busy_i``, and its carry chain has +507.2 ps.
+
+An earlier ``slx_top`` run, before the residue of g was registered and
+before the coefficient and modulus terms of the inverse check were
+registered in ``slx_chk``, failed at six endpoints by up to 262.7 ps on two
+paths from ``slx_seq`` into ``slx_chk``.
+
+``slx_core`` at W = 128 with the Bezout variables as black boxes is 65,398
+cells (6,439 flops) and meets the clock with +140.6 ps, from the job token
+of ``slx_seq`` (``job_q``) to the checker residues. The port comparison has
++418.4 ps and the resolver registers +306.9 ps. In that run
+``word_valid_i`` is taken as a flop output, as it is in ``slx_stage``. On
+the RTL of the previous run, with 30% of the period on it instead, the
+core failed by 84.3 ps into the checker residues.
 
 ``slx_core`` at W = 1,024 did not finish technology mapping in an hour as one
 run, so ``make synth`` times its units at that width alone. The Bezout
@@ -235,7 +255,7 @@ the whole core in an hour. All three runs meet the clock:
 Run                                         Cells     Flops   Worst slack
 ==========================================  ========  ======  ==================================
 ``slx_ctl``                                 4,191     1,237   +359.4 ps (bit lengths at 30%)
-``slx_red_bezout`` (the u variable)         89,155    2,054   +612.4 ps (sum trees to the port)
+``slx_red_bezout`` (the u variable)         89,595    2,054   +622.9 ps (state to the drop port)
 ``slx_red`` without its Bezout variables    67,381    8,454   +920.1 ps (constant load)
 ==========================================  ========  ======  ==================================
 
@@ -243,10 +263,12 @@ The iteration path is covered as follows:
 
 - Within a Bezout variable, from its own state flops through the candidate
   trees, the late-select mux and the shift correction back to the state, the
-  slack is +1,007.1 ps. From the select copies it is +992.2 ps.
+  slack is +1,014.5 ps. From the select copies it is +995.3 ps.
 - The sum trees of the primary variable feed the partner's mux through ports
   of ``slx_red_bezout``. Against an output delay of 30% of the period these
-  ports have +653.1 ps, and the partner's mux behind them is not in this run.
+  ports have +658.7 ps, and the dropped bits of the quarter step
+  (``shared_drop_o``) have +622.9 ps. The partner's mux behind them is not
+  in this run.
 - For a and b, state to state, the slack is +1,057.7 ps, and from the select
   copies +1,208.2 ps. The carry-free zero detect of the 1,026-bit state
   reaches the zero flags with +1,179.1 ps.
@@ -275,7 +297,7 @@ What the unit runs leave out:
   fixes above. ``slx_dbg`` alone at W = 1,024 has +622 ps.
 - The load that the debug readout and the word readout put on the state
   flops at W = 1,024. At W = 128 inside ``slx_top`` every path into the
-  state flops of ``slx_red`` has at least +959.9 ps.
+  state flops of ``slx_red`` has at least +966.1 ps.
 
 The layout flow synthesizes each unit itself. Its cell counts, at the sizes
 of ``make pnr``, are below. ``slx_ring`` was taken on the RTL before the key

@@ -127,7 +127,7 @@ and the registers that differ in these rows are equal only in some states.
 The proof column of `dv/mutants/mutants.tsv` names the tool and engine.
 
 The layout flow runs the stock OpenROAD flow on ASAP7 at 575 MHz, one unit
-at a time, because `slx_top` at W = 128 with one core is about 210,000 cells.
+at a time, because `slx_top` at W = 128 with one core is about 252,000 cells.
 Every unit is built from `syn/config.mk` and `syn/constraint.sdc`, with
 `DESIGN` naming the unit, and with the parameters that `slx_top` gives it at
 W = 128, one core and eight contexts.
@@ -171,10 +171,10 @@ and no result backpressure.
 | Constant-time update cycles N_ct(w) | at most 1.75*w | floor(1.75*w): 14, 448, 1,792 at w = 8, 256, 1,024 | `make perf`, `make nct` |
 | Core busy, 8 contexts x 16 jobs, 150 to 300 cycles latency, stalls on every AXI channel, W = 1,024, two cores | at least 90% | 99.6% and 99.6% in steady state | `make perf` |
 | Model fast-mode mean at w = 1,024 (model figure) | at most 1.3*w | 1.102*w | `make nct` |
-| Iteration path at W = 1,024, `slx_red_bezout` and `slx_red` timed alone, slow corner, before placement | slack at least 0 at 1,739 ps | +992.2 ps from the select copies, +1,007.1 ps state to state (Bezout), +1,057.7 ps (a and b) | `make synth` |
+| Iteration path at W = 1,024, `slx_red_bezout` and `slx_red` timed alone, slow corner, before placement | slack at least 0 at 1,739 ps | +995.3 ps from the select copies, +1,014.5 ps state to state (Bezout), +1,057.7 ps (a and b) | `make synth` |
 | `slx_ctl` control path at W = 1,024 timed alone, low-bit flops of `slx_red` to the select copies, with the op one-hot and delta parity checks | slack at least 0 at 1,739 ps | +428.3 ps (worst path of the run +359.4 ps, from the bit lengths at 30% input delay) | `make synth` |
-| Worst setup slack, `slx_top` W = 128 one core (245,839 cells), slow corner, before placement | at least 0 | +183.1 ps, no failing endpoint (before the two `slx_chk` path fixes: -262.7 ps at 6 endpoints) | `make synth` |
-| Worst setup slack after the fixes, `slx_core` W = 128 with the Bezout variables as black boxes (64,602 cells), slow corner, before placement | at least 0 | +179.6 ps, no failing endpoint | `make synth` |
+| Worst setup slack, `slx_top` W = 128 one core (251,905 cells), slow corner, before placement | at least 0 | +125.1 ps, no failing endpoint (before the two `slx_chk` path fixes: -262.7 ps at 6 endpoints) | `make synth` |
+| Worst setup slack after the fixes, `slx_core` W = 128 with the Bezout variables as black boxes (65,398 cells), slow corner, before placement | at least 0 | +140.6 ps, no failing endpoint | `make synth` |
 | Layout, every unit at its `make pnr` size: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | not met. `slx_key` and `slx_dma` (one core) and `slx_ctl`, `slx_dbg` and `slx_seq` (W = 64) are routed with no violation, with +46.0, +188.0, +41.2, +444.2 and +118.2 ps setup slack at WC and +2.3, +1.7, +2.7, +2.9 and +0.2 ps hold slack at BC. `slx_red`, `slx_cpa` (both W = 64), `slx_regs` and `slx_stage` meet setup and hold after global routing (+292.9, +173.4, +3.0 and +42.6 ps setup at WC) but did not finish detailed routing. `slx_ring` meets setup and hold after clock tree synthesis (+55.3 ps at WC) and was stopped in global routing. `slx_chk` and `slx_cpl` have not been laid out on their current RTL (see the known issues) | `make pnr` |
 | Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` |
 | Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 100.00% (613 of 613), and 176 of 176 named points | `make faults` |
