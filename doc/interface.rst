@@ -179,7 +179,9 @@ Errors, timeout and abort
   may go out after the job's record. Such a packet is still sent exactly
   once, and its ID is not issued again until it has been sent. The record
   of any other secret job waits for its own packet, which can wait behind
-  another context's packet.
+  another context's packet. For this rule the state is taken one cycle
+  late, so a context counts as aborting from its second cycle in ABORTING
+  through the first cycle after it.
 - A request that has ended is closed. Words that arrive later with its ID
   are accepted and dropped, as is every word whose ID belongs to no open
   request. Each dropped word increments KEY_DROPPED (offset 0x024, RO,

@@ -448,7 +448,12 @@ for ``slx_red`` and one for the others, except ``slx_ring`` at 45% and 0.55.
   (38,736 cells, three register-file macros, 5,928 hold buffers, 50%
   utilization) the setup slack after global routing was +34.5 ps at WC and
   the hold slack +5.0 ps. Detailed routing was stopped for time at 8,558
-  violations after 1 hour 45 minutes and 12.7 GB.
+  violations after 1 hour 45 minutes and 12.7 GB. The current RTL was
+  synthesized alone with an ideal clock (``syn/synth.sh slx_cpl rtl/top.f
+  W=128 NUM_CORES=1 NUM_CTX=8``). It has 63,842 cells and a worst slack of
+  +274.7 ps, and OpenSTA (``report_checks -from [all_inputs] -to
+  [all_outputs]`` with the unit constraints) finds no path from an input
+  port to an output port of that netlist.
 - ``check:pnr_slx_ring``: global routing has not finished. On the RTL of the
   dispatch change the unit is 20,845 cells. After clock tree synthesis at
   45% utilization the setup slack at WC was +55.3 ps and the hold slack

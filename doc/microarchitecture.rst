@@ -492,8 +492,37 @@ context, so two paths avoid the packet engine's queue:
   ``key_valid`` set when its request was granted. Its packet waits in a
   register in front of the status queue, which takes it in turn with the
   bypass registers of the cores. While that register is full, the error
-  path accepts no further job that needs a packet. A job without
-  ``key_valid`` sends none.
+  path accepts no further job, for at most ``NC + 1`` cycles. A job
+  without ``key_valid`` sends none.
+
+Each slot keeps a registered copy of ``abort_i`` for the context of its
+entry, so a slot posts early from the second cycle of ABORTING through the
+first cycle after it. When a result fills the slot, the flag is loaded from
+the context of the new result. A context leaves ABORTING only once all of
+its records have been written, so a stale flag can only meet a slot whose
+record was already posted, except when the context moves from ABORTING to
+ERROR. In that case a record can still be posted ahead of its packet in the
+next cycle. The assertion ``EarlyOnlyWhenAborting`` checks that every early
+offer has its context aborting in the cycle before.
+
+Every output of ``slx_cpl`` is driven from registers alone, with no path
+from an input port. Each port has 30% of the period outside the unit, and
+input delays count from a clock pin inside it, so such a path has little
+time left for logic. Besides the registered aborting flag, this takes the
+following:
+
+- A result write response is registered before it enters the merge, which
+  keeps ``wr_done_valid_i`` off ``err_ready_o``. Its record reaches the
+  reorder storage a cycle later.
+- The error path is held off while a cancelled job's packet waits, as
+  above, whatever the fields of the offered job.
+- ``res_done_ready_o`` does not look at the offered status. In the first
+  cycle of an offer, the result is taken only when both its slot and the
+  bypass register are free. Its status is registered, and from the second
+  cycle on it picks the bypass (ABORTED) or the slot (any other status), so
+  an ABORTED result waits at most one cycle for a slot that it does not
+  need. The route also follows the registered status, because the token
+  check of the core can turn an offered result into FAULT.
 
 slx_key
 ~~~~~~~

@@ -183,7 +183,9 @@ module slx_cpl #(
   // CANCELLED KEY REQUESTS
   // A secret job cancelled from staging after its key request was granted
   // still owes the key manager a status-only packet. It waits here for the
-  // status queue, and the error path takes no second such job until it has left.
+  // status queue, and the error path takes no other job until it has left.
+  // The ready ignores the waiting job's own fields to keep err_job_i off
+  // err_ready_o, at the cost of a few cycles after each cancelled job.
   logic cancel_packet;
   logic cancel_packet_q;
   logic cancel_take;
@@ -242,7 +244,8 @@ module slx_cpl #(
 
   // MERGE INTO REORDER
   // A written result has no ready, so it wins. Error-path jobs and slots
-  // without a write take turns behind it.
+  // without a write take turns behind it. The write response is registered
+  // before the merge to keep wr_done_valid_i off err_ready_o.
   logic inflight_is_record;
   cpl_entry_t inflight_entry;
   logic done_result;
@@ -251,6 +254,8 @@ module slx_cpl #(
   logic nowrite_found;
   logic err_take;
   logic prefer_err_q;
+  logic done_valid_q;
+  cpl_entry_t done_entry_q;
   logic in_valid_q;
   cpl_entry_t in_entry_q;
   cpl_entry_t result_entry;
@@ -268,10 +273,10 @@ module slx_cpl #(
       .index_o  (nowrite_core)
   );
 
-  assign err_ready_o = clear_done && !done_result && (prefer_err_q || !nowrite_found) &&
-                       !(cancel_packet && cancel_packet_q);
+  assign err_ready_o = clear_done && !done_valid_q && (prefer_err_q || !nowrite_found) &&
+                       !cancel_packet_q;
   assign err_take = err_valid_i && err_ready_o;
-  assign nowrite_take = nowrite_found && !done_result && !err_take;
+  assign nowrite_take = nowrite_found && !done_valid_q && !err_take;
 
   always_comb begin
     result_entry = inflight_entry;
@@ -293,6 +298,7 @@ module slx_cpl #(
     if (!rst_ni) begin
       nowrite_last_q <= CoreIdxBits'(NUM_CORES - 1);
       prefer_err_q <= 1'b0;
+      done_valid_q <= 1'b0;
       in_valid_q <= 1'b0;
       cancel_packet_q <= 1'b0;
     end else begin
@@ -301,7 +307,8 @@ module slx_cpl #(
       if (nowrite_take) nowrite_last_q <= nowrite_core;
       if (err_take) prefer_err_q <= 1'b0;
       else if (nowrite_take) prefer_err_q <= 1'b1;
-      in_valid_q <= done_result || err_take || nowrite_take;
+      done_valid_q <= done_result;
+      in_valid_q   <= done_valid_q || err_take || nowrite_take;
     end
   end
 
@@ -310,7 +317,11 @@ module slx_cpl #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (done_result) in_entry_q <= result_entry;
+    if (done_result) done_entry_q <= result_entry;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (done_valid_q) in_entry_q <= done_entry_q;
     else if (err_take) in_entry_q <= err_entry;
     else if (nowrite_take) in_entry_q <= post_entry[nowrite_core];
   end

@@ -132,6 +132,9 @@ module slx_cpl_slots #(
   logic [NUM_CORES-1:0][1:0] key_ok;
   logic [NUM_CORES-1:0][1:0] free_ok;  // record posted as the slot is freed
   logic [NUM_CORES-1:0][1:0] early_ok;  // record of an aborting context, packet still due
+  logic [NUM_CORES-1:0][1:0] aborting_q;  // context of the slot aborting a cycle ago
+  logic [NUM_CORES-1:0] offered_q;  // result refused last cycle, still offered
+  logic [NUM_CORES-1:0] offered_aborted_q;
   logic [NUM_CORES-1:0] post_slot;
   logic [NUM_CORES-1:0] post_bypass;
   logic [NUM_CORES-1:0] post_early;
@@ -140,13 +143,26 @@ module slx_cpl_slots #(
     slx_result_t result;
     slx_record_t record;
     logic aborted;
-    logic bypass_busy;
+    logic bypass_open;
 
+    // A held result keeps the route of its registered status. The token
+    // check of the core can turn it into FAULT while it is offered, and an
+    // ABORTED result accepted for the bypass must not then enter a full slot.
     assign result = res_done_i[c];
-    assign aborted = result.status == ST_ABORTED;
-    assign bypass_busy = bypass_record_q[c] || bypass_packet_q[c];
+    assign aborted = offered_q[c] ? offered_aborted_q[c] : (result.status == ST_ABORTED);
+    assign bypass_open = clear_done_q && !bypass_record_q[c] && !bypass_packet_q[c];
     assign res_slot_ready_o[c] = clear_done_q && (state_q[c][fill_q[c]] == SLOT_FREE);
-    assign res_done_ready_o[c] = aborted ? (clear_done_q && !bypass_busy) : res_slot_ready_o[c];
+
+    // The ready is built from registers alone. In its first cycle a result is
+    // taken only if it fits both as ABORTED and as any other status. From the
+    // second cycle on, the status registered from the held result picks the
+    // bypass or the slot.
+    always_comb begin
+      if (!offered_q[c]) res_done_ready_o[c] = res_slot_ready_o[c] && bypass_open;
+      else if (offered_aborted_q[c]) res_done_ready_o[c] = bypass_open;
+      else res_done_ready_o[c] = res_slot_ready_o[c];
+    end
+
     assign accept[c] = res_done_valid_i[c] && res_done_ready_o[c];
     assign done_take[c] = accept[c] && !aborted;
     assign bypass_take[c] = accept[c] && aborted;
@@ -189,17 +205,15 @@ module slx_cpl_slots #(
 
     for (genvar k = 0; k < 2; k++) begin : gen_offer
       logic full;
-      logic aborting;
 
       assign full = state_q[c][k] == SLOT_FULL;
-      assign aborting = abort_i[ctx_index(info_q[c][k].entry.ctx)];
       assign write_ok[c][k] = full && info_q[c][k].write;
       assign key_ok[c][k] = full && key_pending_q[c][k];
       assign free_ok[c][k] = full && !info_q[c][k].write && !key_pending_q[c][k];
       // A slot being cleared is left to post normally, so a record is never
       // posted both early and again at the end of the clearing.
       assign early_ok[c][k] = key_pending_q[c][k] && !posted_q[c][k] &&
-                              state_q[c][k] != SLOT_ZERO && aborting;
+                              state_q[c][k] != SLOT_ZERO && aborting_q[c][k];
     end
 
     assign write_valid_o[c] = |write_ok[c];
@@ -222,6 +236,39 @@ module slx_cpl_slots #(
     always_ff @(posedge clk_i) begin
       if (done_take[c]) info_q[c][fill_q[c]] <= done_info[c];
       if (bypass_take[c]) bypass_info_q[c] <= done_info[c];
+    end
+  end
+
+  // ABORTING SLOTS
+  // The flag is registered to keep abort_i out of the ready of the error
+  // path. It follows the entry that the slot holds in the next cycle, so a
+  // slot filled now never posts early on the context of the entry it replaces.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aborting_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        for (int unsigned k = 0; k < 2; k++) begin
+          if (done_take[c] && fill_q[c] == 1'(k)) begin
+            aborting_q[c][k] <= abort_i[ctx_index(res_done_i[c].job.ctx)];
+          end else begin
+            aborting_q[c][k] <= abort_i[ctx_index(info_q[c][k].entry.ctx)];
+          end
+        end
+      end
+    end
+  end
+
+  // OFFERED RESULTS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offered_q <= '0;
+      offered_aborted_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CORES; c++) begin
+        offered_q[c] <= res_done_valid_i[c] && !res_done_ready_o[c];
+        offered_aborted_q[c] <= res_done_i[c].status == ST_ABORTED;
+      end
     end
   end
 
@@ -378,11 +425,36 @@ module slx_cpl_slots #(
 `ifndef SYNTHESIS
   logic [NUM_CORES-1:0] word_ok;
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_core_asserts
+    logic offered_aborted;
+
     assign word_ok[c] = !res_wr_valid_i[c] ||
                         (res_slot_ready_o[c] && 32'(res_wr_addr_i[c]) < 3 * FW);
+    assign offered_aborted = res_done_i[c].status == ST_ABORTED;
     `SLX_ASSERT(AbortedHasNoData, !bypass_take[c] || !res_done_i[c].write_data, clk_i, rst_ni)
+    `SLX_ASSERT(OfferedStatusHeld,
+                !offered_q[c] || (res_done_valid_i[c] && (offered_aborted == offered_aborted_q[c] ||
+                                                          res_done_i[c].status == ST_FAULT)),
+                clk_i, rst_ni)
     `SLX_ASSERT_HANDSHAKE(ResultDoneStable, res_done_valid_i[c], res_done_ready_o[c], res_done_i[c],
                           clk_i, rst_ni)
+  end
+
+  // An early record needs its context to have been aborting in the cycle
+  // before, which is the lag of the registered flag.
+  logic [NUM_CTX-1:0] abort_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) abort_seen_q <= '0;
+    else abort_seen_q <= abort_i;
+  end
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : gen_early_asserts
+    for (genvar k = 0; k < 2; k++) begin : gen_slot
+      logic was_aborting;
+
+      assign was_aborting = abort_seen_q[ctx_index(info_q[c][k].entry.ctx)];
+      `SLX_ASSERT(EarlyOnlyWhenAborting, !early_ok[c][k] || was_aborting, clk_i, rst_ni)
+    end
   end
 
   `SLX_ASSERT(WordIntoOpenSlot, &word_ok, clk_i, rst_ni)

@@ -397,17 +397,31 @@ module tb_slx_cpl;
 
   // ABORTING CONTEXTS
   // Only the timing of records changes while a context aborts, so contexts
-  // enter and leave it at random.
+  // enter and leave it at random. Some aborts last one cycle, which leaves
+  // the registered flag of a slot set for a cycle after abort_i fell.
   int unsigned early_posts = 0;
+  int unsigned late_posts = 0;  // early, in the cycle after the abort fell
   int unsigned bypassed = 0;
+  logic [NUM_CTX-1:0] abort_last;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       abort <= '0;
+      abort_last <= '0;
     end else begin
-      if (stall_phase) abort <= '1;
-      else for (int unsigned c = 0; c < NUM_CTX; c++) if (chance(1)) abort[c] <= !abort[c];
-      if (u_dut.nowrite_take && u_dut.u_slots.post_early[u_dut.nowrite_core]) early_posts++;
+      abort_last <= abort;
+      if (stall_phase) begin
+        abort <= '1;
+      end else begin
+        for (int unsigned c = 0; c < NUM_CTX; c++) begin
+          if (abort[c] && !abort_last[c] && chance(25)) abort[c] <= 1'b0;
+          else if (chance(1)) abort[c] <= !abort[c];
+        end
+      end
+      if (u_dut.nowrite_take && u_dut.u_slots.post_early[u_dut.nowrite_core]) begin
+        early_posts++;
+        if (!abort[u_dut.post_entry[u_dut.nowrite_core].ctx]) late_posts++;
+      end
       bypassed += $countones(u_dut.u_slots.bypass_take);
     end
   end
@@ -800,11 +814,12 @@ module tb_slx_cpl;
           "%0d packets for %0d cancelled jobs with a key ID", cancel_packets, cancel_keys));
     check(early_posts > 0 && bypassed > 0, $sformatf(
           "%0d early secret records, %0d bypassed ABORTED results", early_posts, bypassed));
+    check(late_posts > 0, "no early record in the cycle after an abort fell");
     check(sweeps_checked == 4 * NUM_CORES, $sformatf("%0d sweeps checked", sweeps_checked));
     $display(
-        "completions %0d, notices %0d, record errors %0d, results %0d, write errors %0d, irq events %0d, key packets %0d, cancel packets %0d, early records %0d, bypassed %0d",
+        "completions %0d, notices %0d, record errors %0d, results %0d, write errors %0d, irq events %0d, key packets %0d, cancel packets %0d, early records %0d (%0d after the abort fell), bypassed %0d",
         jobs_done, notices, record_errors, results_checked, write_errors, irq_events, key_packets,
-        cancel_packets, early_posts, bypassed);
+        cancel_packets, early_posts, late_posts, bypassed);
     finish();
   end
 
