@@ -105,6 +105,8 @@ export GDS_ALLOW_EMPTY = fake.*
 # slx_cpa lost 6.5 ps of hold slack on one input path between global routing
 # and the extracted parasitics of the routed design, so it is repaired to 10 ps.
 SLX_HOLD_MARGIN_slx_cpa = 10
+# slx_ctl ended 1.1 ps short of hold on an input path with the 5 ps margin.
+SLX_HOLD_MARGIN_slx_ctl = 10
 export HOLD_SLACK_MARGIN = $(or $(SLX_HOLD_MARGIN_$(DESIGN)),5)
 export PRE_CTS_TCL = $(SLX_ROOT)/syn/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SLX_ROOT)/syn/repair.tcl
