@@ -18,7 +18,9 @@ Upset campaign misses
 the 99% target at W = 64 and at W = 1,024. Every core flop is in the upset
 table, the control checks of ``slx_ctl``, the held token parity of
 ``slx_seq`` and the rotated residue of ``slx_chk`` included (6,510 flops at
-W = 64 and 24,977 at W = 1,024, as Yosys counts them).
+W = 64 and 24,977 at W = 1,024, as Yosys counts them). The nine flops of the
+registered field expectations in ``slx_chk`` came after this run. They are
+in the table (6,519 flops at W = 64) but have not been upset.
 
 =========  =====================  ====================
 W          Uniform points         Named points
@@ -203,7 +205,7 @@ registered key request), ``slx_cpl`` (split, abort bypass, status queue),
 ``slx_regs`` (registered doorbell check) and the upset checks of the core.
 It needs more memory than was free beside the layout runs. The changed
 units were synthesized alone instead (``slx_ctl`` at W = 1,024 +359.4 ps,
-``slx_chk`` at W = 64 +223.5 ps, ``slx_stage`` at W = 128 +469.9 ps,
+``slx_chk`` at W = 64 +219.7 ps, ``slx_stage`` at W = 128 +469.9 ps,
 ``slx_regs`` at W = 128 +226.7 ps on the new check register, ``slx_key``
 +143.7 ps), each with ``syn/synth.sh`` and the unit's port delays.
 
@@ -258,13 +260,29 @@ The iteration path is covered as follows:
   command on the RTL before the checks gave +368.1 ps from the bit lengths
   and +439.8 ps from the low bits, so the checks cost 8.7 and 11.5 ps on
   these two paths.
-- ``slx_chk`` now registers the residue of g rotated by the common power.
-  Alone at W = 64 (``syn/synth.sh slx_chk rtl/common.f rtl/core.f W=64``,
-  29,408 cells, every input at 30% of the period) it meets the clock with
-  +223.5 ps, into the fold residues. ``power_residue_i`` reaches the new
-  registers with +602.3 ps. The worst path into ``port_ok_q`` now starts at
-  ``sign_i`` (+230.1 ps), which is also fixed long before the compare is
-  read. The layout run of ``slx_chk`` has not been repeated on this RTL.
+- ``slx_chk`` registers the residue of g after its rotation by the common
+  power and its sign, and registers the field expectations beside it, so
+  ``port_required_i`` (+985.9 ps) is the only input that still reaches the
+  port compare directly. Alone at W = 64 (``syn/synth.sh slx_chk
+  rtl/common.f rtl/core.f W=64``, 29,365 cells, every input at 30% of the
+  period) it meets the clock with +219.7 ps, into the fold residues. The
+  worst path into ``port_ok_q`` starts at the registered expectations
+  (+688.7 ps). The new registers are reached from ``power_residue_i``
+  through the rotation and the sign select with +546.9 ps, and from
+  ``sign_i`` with +923.6 ps. Before the change the compare path started at
+  ``sign_i`` (+230.1 ps), with ``port_expect_i`` next (+252.4 ps). Slacks by
+  start point are read by OpenSTA from the netlist that the command writes.
+  The layout run of ``slx_chk`` has not been repeated on this RTL.
+- The fold residues of ``slx_chk`` are reached from ``fold_first_i``
+  (+219.7 ps) and ``start_exponent_i`` (+235.2 ps). Both select the weight
+  exponent, which drives the shift selects of four 61-bit rotations ahead
+  of three carry-save levels. From ``exponent_q`` the same path has
+  +654.7 ps, so the input budget of 30% is what makes it tight. We found no
+  cheap fix that keeps the ports cycle-exact. A rotation written as one
+  shift of the doubled word, with a decoded sign row, gave +195.9 ps with
+  the same command, so the RTL keeps its rotation. Registering the exponent
+  ahead of the first word would change when ``start_exponent_i`` is
+  sampled.
 
 What the unit runs leave out:
 
@@ -440,9 +458,10 @@ for ``slx_red`` and one for the others, except ``slx_ring`` at 45% and 0.55.
   3,951 violations after its first pass and was stopped for time at 80% of
   the first repair pass, with 1,230 open.
 - ``check:pnr_slx_chk``: not laid out on the RTL that registers the rotated
-  residue. On the old RTL, setup failed at WC by 156.4 ps after global
-  routing, from ``power_residue_i`` into ``port_ok_q``, and the first pass of
-  detailed routing left 7,253 violations.
+  and signed residue of g and the field expectations. On the old RTL, setup
+  failed at WC by 156.4 ps after global routing, from ``power_residue_i``
+  into ``port_ok_q``, and the first pass of detailed routing left 7,253
+  violations.
 - ``check:pnr_slx_cpl``: not laid out on the split RTL. On the unsplit RTL
   (38,736 cells, three register-file macros, 5,928 hold buffers, 50%
   utilization) the setup slack after global routing was +34.5 ps at WC and

@@ -645,11 +645,15 @@ written but has a word missing, or a write outside the slot, also fails. A
 failure of any compare is treated as a checker mismatch, so the job reruns
 once and then ends as FAULT with no result written. The compare is
 registered, so the handoff comes at least one cycle after the last write.
-The residue of g is rotated by the common power (``power_residue_i``) into a
-register of its own (``g_sum_q`` and ``g_carry_q``) a cycle before the
-compare. The power is fixed from dispatch and the sum residue is complete at
-the end of POST 1, at least one pass before the compare is read, so no cycle
-is added.
+Apart from ``port_required_i`` the compare reads registers only. The residue
+of g is rotated by the common power (``power_residue_i``) and complemented
+unless ``sign_i`` is set, into a register of its own (``g_sum_q`` and
+``g_carry_q``), and the field expectations (``port_expect_i``) are
+registered beside it (``expect_q``). These inputs therefore reach
+``port_ok_o`` a cycle later than the port residues do. The power is fixed
+from dispatch, and the sum residue, the sign and the expectations are fixed
+from the end of POST 1, at least one pass before the compare is read, so no
+cycle is added.
 
 Upsets in the CPA output registers, the lanes after their fold and the word
 buffer change the port residue and are reported. The result RAM of

@@ -119,6 +119,7 @@
 `SLX_FAULT_REG("chk.port_error_q", u_core.u_chk.port_error_q)
 `SLX_FAULT_REG("chk.g_sum_q", u_core.u_chk.g_sum_q)
 `SLX_FAULT_REG("chk.g_carry_q", u_core.u_chk.g_carry_q)
+`SLX_FAULT_REG("chk.expect_q", u_core.u_chk.expect_q)
 `SLX_FAULT_REG("chk.port_ok_q", u_core.u_chk.port_ok_q)
 `SLX_FAULT_REG("chk.low0_q", u_core.u_chk.low0_q)
 `SLX_FAULT_REG("chk.low1_q", u_core.u_chk.low1_q)

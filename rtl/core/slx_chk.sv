@@ -184,36 +184,40 @@ module slx_chk
   // Each field is compared with its expected residue by a carry-free zero
   // test: s + c is 0 mod p when s ^ c is all ones or both are 0 or both are
   // all ones. A negative residue is the complement.
-  logic [R-1:0] g_sum, g_carry, g_sum_q, g_carry_q;
+  logic [R-1:0] g_sum_q, g_carry_q;
+  slx_expect_e [2:0] expect_q;
   logic [2:0] field_match;
   logic port_ok_q;
 
-  // The residue of g times the common power is registered to keep the
-  // rotation off the path into port_ok_q. The power is fixed from dispatch
-  // and the sum residue settles at the end of POST 1, at least a pass before
-  // the compare is read, so the check takes no extra cycle.
+  // The residue of g is registered after its rotation by the common power
+  // and its sign, and the field expectations beside it, to keep these inputs
+  // off the compare path. The power is fixed from dispatch, and the sum
+  // residue, the sign and the expectations from the end of POST 1, at least
+  // a pass before the compare is read, so the check takes no extra cycle.
+  logic [R-1:0] g_sum_rotated, g_carry_rotated;
+
+  assign g_sum_rotated   = rotate(res_sum_q[RES_SUM], power_residue_i);
+  assign g_carry_rotated = rotate(res_carry_q[RES_SUM], power_residue_i);
+
   always_ff @(posedge clk_i) begin
     if (clear_i) begin
       g_sum_q   <= '0;
       g_carry_q <= '0;
     end else begin
-      g_sum_q   <= rotate(res_sum_q[RES_SUM], power_residue_i);
-      g_carry_q <= rotate(res_carry_q[RES_SUM], power_residue_i);
+      g_sum_q   <= sign_i ? g_sum_rotated : ~g_sum_rotated;
+      g_carry_q <= sign_i ? g_carry_rotated : ~g_carry_rotated;
     end
   end
-
-  assign g_sum   = sign_i ? g_sum_q : ~g_sum_q;
-  assign g_carry = sign_i ? g_carry_q : ~g_carry_q;
 
   for (genvar f = 0; f < 3; f++) begin : gen_field
     logic [R-1:0] expect_sum, expect_carry;
     logic [1:0][R-1:0] diff1, diff2;
 
     always_comb begin
-      unique case (port_expect_i[f])
+      unique case (expect_q[f])
         EXPECT_G: begin
-          expect_sum   = g_sum;
-          expect_carry = g_carry;
+          expect_sum   = g_sum_q;
+          expect_carry = g_carry_q;
         end
         EXPECT_CU: begin
           expect_sum   = ~res_sum_q[RES_CU];
@@ -232,15 +236,17 @@ module slx_chk
 
     assign diff1 = csa(port_sum_q[f], port_carry_q[f], expect_sum);
     assign diff2 = csa(diff1[1], diff1[0], expect_carry);
-    assign field_match[f] = (port_expect_i[f] == EXPECT_NONE) ||
+    assign field_match[f] = (expect_q[f] == EXPECT_NONE) ||
         ((diff2[1] ^ diff2[0]) == Ones) || (diff2[1] == '0 && diff2[0] == '0) ||
         (diff2[1] == Ones && diff2[0] == Ones);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      expect_q  <= {EXPECT_NONE, EXPECT_NONE, EXPECT_NONE};
       port_ok_q <= 1'b0;
     end else begin
+      expect_q <= port_expect_i;
       port_ok_q <= &field_match && !port_error_q &&
           (!port_required_i[0] || &written_q[0]) && (!port_required_i[1] || &written_q[1]) &&
           (!port_required_i[2] || &written_q[2]);
