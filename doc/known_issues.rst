@@ -529,8 +529,13 @@ Weaknesses and open points
 
 - The mutant proofs stop at a wall-clock timeout of 900 s. On a machine
   loaded far past its cores, the m22 miter once reached it after 31 s of
-  CPU, and ``mutant_proof_m22`` then fails. Run alone on one core it passes
-  in 158 to 184 s.
+  CPU, and ``mutant_proof_m22`` then fails. The miter now makes resets and
+  clears rare in the prover's random simulation and runs ``lcorr`` ahead of
+  ``scorr``. ``taskset -c 0 scripts/mutant_proofs.sh m22`` took 37 s of CPU
+  in each of two runs (127 s and 167 s wall-clock on a shared core), against
+  118 s of CPU (440 s) before, and about 20 s of the 37 s is the Yosys front
+  end. A machine that leaves
+  the proof less than a twenty-fifth of a core can still reach the limit.
 
 - The job parity turns every upset of the held job token into FAULT, also in
   fields that are no longer read, so some jobs that would have completed

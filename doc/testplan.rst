@@ -797,28 +797,36 @@ as the core does after every reset. Invariants that tie the
 registers of the two copies together are proved along with the outputs, so
 both proofs are unbounded.
 
-====  =========  =====  ==============================  ==========
-Row   Unit       W      Engine                          Time
-====  =========  =====  ==============================  ==========
-m01   slx_ctl    8      smtbmc yices, induction         11 s
-m06   slx_ctl    8      smtbmc yices, induction         12 s
-m22   slx_chk    64     abc ``scorr`` then ``pdr``      91 s
-====  =========  =====  ==============================  ==========
+====  =========  =====  ======================================  ============
+Row   Unit       W      Engine                                  Time
+====  =========  =====  ======================================  ============
+m01   slx_ctl    8      smtbmc yices, induction                 11 s
+m06   slx_ctl    8      smtbmc yices, induction                 12 s
+m22   slx_chk    64     abc ``lcorr``, ``scorr`` then ``pdr``   127 to 167 s
+====  =========  =====  ======================================  ============
 
-Times are wall-clock for ``make mutant-proofs`` on one core of the shared
-build machine. In the ``slx_ctl`` miter, a set zero-seen flag always comes
-with a hold in flight and the lagged zero flag set, which force the hold
-without it. In the ``slx_chk`` miter, every register without a reset starts
-at zero so that ``scorr`` can merge the registers the two copies share. This
-is safe because the first-cycle clear overwrites them before they reach an
-output. The resolver registers are tied only in the states that read them. W = 64 is
-the smallest build width, and ``slx_chk`` is the same at every W up to 126.
+Times are wall-clock on one core of the shared build machine, for ``make
+mutant-proofs`` (m01 and m06) and ``taskset -c 0 scripts/mutant_proofs.sh
+m22``. In the ``slx_ctl`` miter, a set zero-seen flag always comes with a
+hold in flight and the lagged zero flag set, which force the hold without
+it. In the ``slx_chk`` miter, every register without a reset starts at zero
+so that ``lcorr`` and ``scorr`` can merge the registers the two copies
+share. This is safe because the first-cycle clear overwrites them before
+they reach an output. The resolver registers are tied only in the states
+that read them. After the first cycle a reset or clear reaches both copies
+only while four more free inputs are all set. Every input sequence is still
+possible, but the random simulation of the prover no longer clears the state
+every other cycle. Together with ``lcorr`` this cut the proof from 118 s to
+37 s of CPU. W = 64 is the smallest build width, and ``slx_chk`` is the same
+at every W up to 126.
 
-As a check of the harness, three faults that change the results were run
-through the same miters. A zero-seen flag that is also set on READ_AB breaks
+As a check of the harness, faults that change the results were run through
+the same miters. A zero-seen flag that is also set on READ_AB breaks
 the ``slx_ctl`` invariants in the induction step, a delta register reset to all
 ones fails the ``slx_ctl`` base case, and a ``k_shift`` of two instead of one
-fails the ``slx_chk`` miter after 7 s.
+fails the ``slx_chk`` miter. On the current miter, that fault and a field 0
+that is never expected fail after 113 s and 64 s of CPU (``sby`` on copies
+of the m22 proof file).
 
 The runner keeps each row to the work that its check needs:
 

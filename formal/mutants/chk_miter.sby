@@ -4,14 +4,14 @@ depth 1
 timeout 900
 
 [engines]
-abc scorr; pdr
+abc lcorr; scorr; pdr
 
 [script]
 read_slang -D FORMAL -D SLX_NO_ASSERT -I . slx_pkg.sv slx_core_pkg.sv slx_chk.sv slx_chk_mutant.sv slx_fv_chk_miter.sv --top slx_fv_chk_miter -G W=64
 prep -top slx_fv_chk_miter
 # Registers without a reset start at zero. The first cycle clears them, so
-# their power-up values never reach an output, and equal starts let scorr
-# merge the registers that the two copies share.
+# their power-up values never reach an output, and equal starts let lcorr and
+# scorr merge the registers that the two copies share.
 setundef -zero -init t:*dff*
 async2sync
 

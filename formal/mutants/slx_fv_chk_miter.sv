@@ -9,6 +9,7 @@ module slx_fv_chk_miter
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
+    input logic [3:0] rare_i,
     input logic zeroize_end_i,
 
     input logic         [1:0]       fold_valid_i,
@@ -41,18 +42,24 @@ module slx_fv_chk_miter
   // The residue registers have no reset. The core clears them in its sweep
   // after every reset, so both copies start from the same state.
   logic started_q = 1'b0;
+  logic reset_n, clear;
 
   always @(posedge clk_i) started_q <= 1'b1;
 
-  always @(*) if (!started_q) assume (!rst_ni && clear_i);
+  // Later resets and clears pass only while rare_i is all ones. Every input
+  // sequence still reaches the copies, but the random simulation of the
+  // prover then runs for many cycles between clears. That separates the
+  // registers before the solver is called and saves most of its work.
+  assign reset_n = started_q && (rst_ni || !(&rare_i));
+  assign clear   = !started_q || (clear_i && &rare_i);
 
   // ORIGINAL AND MUTANT
   slx_chk #(
       .W(W)
   ) u_original (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .clear_i         (clear_i),
+      .rst_ni          (reset_n),
+      .clear_i         (clear),
       .zeroize_end_i   (zeroize_end_i),
       .fold_valid_i    (fold_valid_i),
       .fold_first_i    (fold_first_i),
@@ -85,8 +92,8 @@ module slx_fv_chk_miter
       .W(W)
   ) u_mutant (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .clear_i         (clear_i),
+      .rst_ni          (reset_n),
+      .clear_i         (clear),
       .zeroize_end_i   (zeroize_end_i),
       .fold_valid_i    (fold_valid_i),
       .fold_first_i    (fold_first_i),
@@ -140,9 +147,10 @@ module slx_fv_chk_miter
       `SAME(done_q) && `SAME(ok_q) && `SAME(inverse_done_q) && `SAME(inverse_ok_q);
   assign same_fold = `SAME(res_sum_q) && `SAME(res_carry_q) && `SAME(exponent_q) &&
       `SAME(port_sum_q) && `SAME(port_carry_q) && `SAME(written_q) && `SAME(port_error_q) &&
-      `SAME(port_ok_q);
+      `SAME(g_sum_q) && `SAME(g_carry_q) && `SAME(expect_q) && `SAME(port_ok_q);
   assign same_product = `SAME(binary_q) && `SAME(digits_u_q) && `SAME(digits_m_q) &&
-      `SAME(times_a0_q) && `SAME(times_b0_q) && `SAME(product_sum_q) && `SAME(product_carry_q);
+      `SAME(times_a0_q) && `SAME(times_b0_q) && `SAME(product_sum_q) && `SAME(product_carry_q) &&
+      `SAME(coef_sum_q) && `SAME(coef_carry_q) && `SAME(mod_sum_q) && `SAME(mod_carry_q);
   assign same_stage1 = `SAME(resolve_valid1_q) && `SAME(low0_q) && `SAME(low1_q) &&
       `SAME(high0_q) && `SAME(high1_q);
   assign same_resolved = `SAME(resolved_q);
