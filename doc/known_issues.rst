@@ -149,6 +149,13 @@ before the ring step, which adds about a minute).
   (56 minutes of CPU). The ``slx_ctl`` and ``slx_seq`` changes for the upset
   checks of the op register, delta and the result token came later, and
   neither task has been run on them. ``make ci`` does not run this proof.
+  The registered sign and field expectations of ``slx_chk`` feed only
+  ``port_ok_q``, which this proof cuts. For both tasks, the AIG that sby
+  builds from the RTL with them is combinationally equivalent to the one
+  built from the RTL before them (``cec`` in ``yosys-abc``, same inputs,
+  latches and outputs). A run of ``scripts/formal.sh ct`` on that RTL shared
+  one core with other work and was stopped after 27 minutes, with no failure
+  up to step 51 (valid) and step 49 (errors).
 - On the RTL with the debug unit, shift, zero, algebra, the Bezout step, run
   and hold tasks and all eight termination cases pass. The step tasks took
   10 minutes in all.
