@@ -18,7 +18,9 @@ Upset campaign misses
 the 99% target at W = 64 and at W = 1,024. Every core flop is in the upset
 table, the control checks of ``slx_ctl``, the held token parity of
 ``slx_seq`` and the rotated residue of ``slx_chk`` included (6,510 flops at
-W = 64 and 24,977 at W = 1,024, as Yosys counts them).
+W = 64 and 24,977 at W = 1,024, as Yosys counts them). The nine flops of the
+registered field expectations in ``slx_chk`` came after this run. They are
+in the table (6,519 flops at W = 64) but have not been upset.
 
 =========  =====================  ====================
 W          Uniform points         Named points
@@ -147,6 +149,13 @@ before the ring step, which adds about a minute).
   (56 minutes of CPU). The ``slx_ctl`` and ``slx_seq`` changes for the upset
   checks of the op register, delta and the result token came later, and
   neither task has been run on them. ``make ci`` does not run this proof.
+  The registered sign and field expectations of ``slx_chk`` feed only
+  ``port_ok_q``, which this proof cuts. For both tasks, the AIG that sby
+  builds from the RTL with them is combinationally equivalent to the one
+  built from the RTL before them (``cec`` in ``yosys-abc``, same inputs,
+  latches and outputs). A run of ``scripts/formal.sh ct`` on that RTL shared
+  one core with other work and was stopped after 27 minutes, with no failure
+  up to step 51 (valid) and step 49 (errors).
 - On the RTL with the debug unit, shift, zero, algebra, the Bezout step, run
   and hold tasks and all eight termination cases pass. The step tasks took
   10 minutes in all.
@@ -192,23 +201,11 @@ pass counter of ``slx_seq`` (``pc_q``) through the fold word select of
 endpoints). Under GNU ``time -v`` no process of the run went above
 0.9 GB. Each unit below has the worst slack of the paths that end in it:
 
-=============  ========  ======  ===========  ============================================
-Unit           Cells     Flops   Worst slack  Worst path
-=============  ========  ======  ===========  ============================================
-``slx_regs``   13,711    1,880   +471.6 ps    write address to the context configuration
-``slx_ring``   20,836    3,861   +800.9 ps    configuration of ``slx_regs`` to ``sq_fetch_q``
-``slx_dma``    8,456     1,756   +714.0 ps    ``m_axi_awready_i`` to a write queue pointer
-``slx_stage``  16,363    2,350   +335.7 ps    ``key_in_valid_i`` to the key request
-``slx_cpl``    62,649    11,711  +606.0 ps    reorder ``expected_q`` to the read payload
-``slx_key``    2,520     383     +568.4 ps    ``key_in_valid_i`` to ``id_epoch_q``
-``slx_red``    71,162    2,334   +895.2 ps    sequencer state to the triple ``a3_q``
-``slx_ctl``    2,233     254     +450.4 ps    ``slx_seq`` to the u select copies
-``slx_cpa``    15,577    1,481   +429.8 ps    job token of ``slx_seq`` to a lane pair sum
-``slx_chk``    29,605    2,177   +125.1 ps    ``pc_q`` of ``slx_seq`` to ``res_sum_q``
-``slx_seq``    6,750     987     +490.5 ps    slot state of ``slx_stage`` to ``ct_count_q``
-``slx_dbg``    2,031     254     +1,004.2 ps  sequencer state to ``chunk_q``
-``slx_top``    12        4       +1,137.3 ps  ``debug_en_i`` to the strap synchronizer
-=============  ========  ======  ===========  ============================================
+=============  ========  ======  ===========  =====================================
+After these runs, ``slx_chk`` registers the sign and the field expectations
+of the port comparison. Alone at W = 64 (``syn/synth.sh slx_chk rtl/common.f
+rtl/core.f W=64``, every input at 30% of the period) it meets the clock with
++219.7 ps, and the port comparison has +688.7 ps.
 
 The ``slx_top`` row holds the reset and strap synchronizers. The outputs
 of ``slx_top`` have at least +528.4 ps, from the key word read pointer of
@@ -280,13 +277,29 @@ The iteration path is covered as follows:
   command on the RTL before the checks gave +368.1 ps from the bit lengths
   and +439.8 ps from the low bits, so the checks cost 8.7 and 11.5 ps on
   these two paths.
-- ``slx_chk`` now registers the residue of g rotated by the common power.
-  Alone at W = 64 (``syn/synth.sh slx_chk rtl/common.f rtl/core.f W=64``,
-  29,408 cells, every input at 30% of the period) it meets the clock with
-  +223.5 ps, into the fold residues. ``power_residue_i`` reaches the new
-  registers with +602.3 ps. The worst path into ``port_ok_q`` now starts at
-  ``sign_i`` (+230.1 ps), which is also fixed long before the compare is
-  read. The layout run of ``slx_chk`` has not been repeated on this RTL.
+- ``slx_chk`` registers the residue of g after its rotation by the common
+  power and its sign, and registers the field expectations beside it, so
+  ``port_required_i`` (+985.9 ps) is the only input that still reaches the
+  port compare directly. Alone at W = 64 (``syn/synth.sh slx_chk
+  rtl/common.f rtl/core.f W=64``, 29,365 cells, every input at 30% of the
+  period) it meets the clock with +219.7 ps, into the fold residues. The
+  worst path into ``port_ok_q`` starts at the registered expectations
+  (+688.7 ps). The new registers are reached from ``power_residue_i``
+  through the rotation and the sign select with +546.9 ps, and from
+  ``sign_i`` with +923.6 ps. Before the change the compare path started at
+  ``sign_i`` (+230.1 ps), with ``port_expect_i`` next (+252.4 ps). Slacks by
+  start point are read by OpenSTA from the netlist that the command writes.
+  The layout run of ``slx_chk`` has not been repeated on this RTL.
+- The fold residues of ``slx_chk`` are reached from ``fold_first_i``
+  (+219.7 ps) and ``start_exponent_i`` (+235.2 ps). Both select the weight
+  exponent, which drives the shift selects of four 61-bit rotations ahead
+  of three carry-save levels. From ``exponent_q`` the same path has
+  +654.7 ps, so the input budget of 30% is what makes it tight. We found no
+  cheap fix that keeps the ports cycle-exact. A rotation written as one
+  shift of the doubled word, with a decoded sign row, gave +195.9 ps with
+  the same command, so the RTL keeps its rotation. Registering the exponent
+  ahead of the first word would change when ``start_exponent_i`` is
+  sampled.
 
 What the unit runs leave out:
 
@@ -463,9 +476,10 @@ for ``slx_red`` and one for the others, except ``slx_ring`` at 45% and 0.55.
   3,951 violations after its first pass and was stopped for time at 80% of
   the first repair pass, with 1,230 open.
 - ``check:pnr_slx_chk``: not laid out on the RTL that registers the rotated
-  residue. On the old RTL, setup failed at WC by 156.4 ps after global
-  routing, from ``power_residue_i`` into ``port_ok_q``, and the first pass of
-  detailed routing left 7,253 violations.
+  and signed residue of g and the field expectations. On the old RTL, setup
+  failed at WC by 156.4 ps after global routing, from ``power_residue_i``
+  into ``port_ok_q``, and the first pass of detailed routing left 7,253
+  violations.
 - ``check:pnr_slx_cpl``: not laid out on the split RTL. On the unsplit RTL
   (38,736 cells, three register-file macros, 5,928 hold buffers, 50%
   utilization) the setup slack after global routing was +34.5 ps at WC and
@@ -538,8 +552,13 @@ Weaknesses and open points
 
 - The mutant proofs stop at a wall-clock timeout of 900 s. On a machine
   loaded far past its cores, the m22 miter once reached it after 31 s of
-  CPU, and ``mutant_proof_m22`` then fails. Run alone on one core it passes
-  in 158 to 184 s.
+  CPU, and ``mutant_proof_m22`` then fails. The miter now makes resets and
+  clears rare in the prover's random simulation and runs ``lcorr`` ahead of
+  ``scorr``. ``taskset -c 0 scripts/mutant_proofs.sh m22`` took 37 s of CPU
+  in each of two runs (127 s and 167 s wall-clock on a shared core), against
+  118 s of CPU (440 s) before, and about 20 s of the 37 s is the Yosys front
+  end. A machine that leaves
+  the proof less than a twenty-fifth of a core can still reach the limit.
 
 - The job parity turns every upset of the held job token into FAULT, also in
   fields that are no longer read, so some jobs that would have completed
