@@ -129,6 +129,39 @@ before the ring step, which adds about a minute).
   of 8,552 to 48,014 cycles. The
   bound itself is not reached by any test, so its terms are checked only for
   being large enough in these runs.
+- ``abort_flood`` drives that bypass case at the ports. The aborting
+  context has ``J - 1`` records in the reorder storage behind a job held on
+  a halted core, and every other context keeps records arriving in order
+  while the memory holds WREADY low in 95% of cycles. We ran it alone on
+  each build of the top list with two or more contexts, as
+  ``scripts/top_tests.sh`` runs it (seed 1). Every abort ended within the
+  bound, and the last record of the aborting context never waited behind
+  more write bursts than the write terms of ``k``. After its first record,
+  at most ``NX - 1`` records of other contexts were written between two of
+  its records, that is one record of every other context. This holds for
+  the one pattern of stimulus that the test applies, and it is not a limit.
+  A bypass that wins against a stored record in some other timing has not
+  been ruled out.
+
+  ======  =====  ========  ==============  ========  ============  ===========  ===========
+  W       Cores  Contexts  Abort (cycles)  Bound     Writes ahead  Write terms  Longest run
+  ======  =====  ========  ==============  ========  ============  ===========  ===========
+  64      1      8         992             26,796    41            146          7
+  64      2      8         1,548           39,888    74            248          7
+  256     1      8         904             26,912    42            146          7
+  256     2      8         1,906           65,420    75            248          7
+  512     3      16        7,213           318,536   196           638          15
+  1,024   2      8         4,768           164,384   49            336          7
+  2,048   1      16        1,110           56,740    64            500          15
+  ======  =====  ========  ==============  ========  ============  ===========  ===========
+
+  Writes ahead counts the write bursts answered between the abort write and
+  the response of the last record of the aborting context. The longest run
+  is the most records of other contexts written between two of its
+  records. The bounds are large because the stalled W channel makes ``L``
+  90 to 451 cycles. Run by hand with the testbench seeds 2 to 5 (``+SEED``) at W = 64
+  with one and two cores and at W = 256 with one and two cores, the aborts
+  took 504 to 2,792 cycles and the longest run stayed at 7.
 - ``check:formal_order_pdr``: both tasks time out undecided. The cpl task
   ran 30 minutes on one shared core, proved 3 of its 13 assertions and
   reached frame 16 on the rest. The ring task on the current ring, with the

@@ -129,6 +129,7 @@ Records of one context reordered across cores      reorder          long constan
 Abort behind another context's running jobs        abort_blocked    one job staged, one fetched, other writes in flight, restart
 Abort with the key port paused or held             abort_key        operand words paused, own packet held, other packet held
 Abort with every core halted                       abort_halted     secret job at the head, one of two cores halted
+Abort beside other contexts' in-order records      abort_flood      records stored behind a halted job, W stalled 95%
 Fetch share of the context weights                 weights          every context backlogged, weights 0 to 4
 =================================================  ===============  ==========================================================
 
@@ -189,6 +190,32 @@ bound.
   context of the first four runs a secret job and two short jobs, which must
   all complete with core 0 still halted. A one-core build logs that this
   part is skipped.
+- ``abort_flood`` holds job 0 of context 0 on core 0. The other cores are
+  halted until the job is staged there, and core 0 is then halted before
+  its first update. The rest of the credit of context 0 (``J - 1`` jobs)
+  completes behind it, short jobs on the other cores alternating with
+  invalid descriptors, or invalid descriptors alone on a one-core build, so
+  their records wait in the reorder storage.
+  Two more descriptors wait past the credit. Every other context then keeps
+  ``J + 8`` jobs posted, invalid descriptors with every ninth a short job
+  when the build has a second core, while the memory holds WREADY low in
+  95% of cycles and AWREADY low in 20%. Context 0 is aborted once eight
+  write bursts are open. Job 0 must end ABORTED and the stored records keep
+  their real status. The two descriptors past the credit get no record and
+  are never read, and SQ_HEAD must read SQ_TAIL. Context 0 then runs one
+  short job and one invalid descriptor.
+- The feed of ``abort_flood`` stops when the abort ends. If the abort is
+  starved, the feed stops once the write bursts answered after the abort
+  write pass one and a half times the write terms of ``k``, so the abort
+  still ends and the test fails on the count below. Besides the bound, the
+  test counts the write bursts answered between the abort write and the
+  response of the last record of context 0. Writes are answered in order,
+  so these are the bursts that the record waited behind, and they must not
+  exceed the write terms of ``k``, ``16*BR + (2*NC + 4 + J*NX)*(BR + 1)``.
+  This check does not depend on ``L``. A line ``SLX_ABORT_FLOOD`` gives
+  the count, and the note before it gives how many of these bursts were
+  records of other contexts, how many came before the first record of
+  context 0 and the longest run of them between two of its records.
 - ``weights`` gives context ``c`` weight ``(3*c + 1) mod 5``, so weight 0
   (counted as 1) is included, posts ``3*w_c + 8`` short jobs to each context
   and rings the doorbells in turn. It counts descriptor fetches per context
@@ -265,9 +292,9 @@ and ``reorder`` run at W = 256 only. The key tests run at W = 64, and ``key_basi
 ``key_framing``, ``key_abort``, ``key_reset_sweep``, ``key_slverr`` and
 ``key_ct`` run again at W = 256, where ``key_basic`` and ``key_ct`` add a
 declared width of 200 so that bits above w fit in the operand words.
-``abort_blocked``, ``abort_key``, ``abort_halted`` and ``weights`` run at
-W = 64 and W = 256 and in every wide build, all of which have two or more
-contexts.
+``abort_blocked``, ``abort_key``, ``abort_halted``, ``abort_flood`` and
+``weights`` run at W = 64 and W = 256 and in every wide build, all of which
+have two or more contexts.
 
 Builds
 ------
@@ -284,11 +311,11 @@ W       Cores  Contexts  Tests
 256     1, 2   8         every W = 256 line, ``reorder`` with two cores only
 64      1, 4   1         smoke, random_jobs, abort, ct_compare
 512     3      16        smoke, random_jobs (16 jobs), abort, ct_compare (16), reorder,
-                         abort_blocked, abort_key, abort_halted, weights
+                         abort_blocked, abort_key, abort_halted, abort_flood, weights
 1,024   2      8         smoke, random_jobs (16 jobs), abort, ct_compare (16), reorder,
-                         abort_blocked, abort_key, abort_halted, weights
+                         abort_blocked, abort_key, abort_halted, abort_flood, weights
 2,048   1      16        smoke, random_jobs (12 jobs), abort, ct_compare (12),
-                         abort_blocked, abort_key, abort_halted, weights
+                         abort_blocked, abort_key, abort_halted, abort_flood, weights
 ======  =====  ========  ============================================================
 
 A job count in brackets keeps an evenly spaced subset of the test's vectors,

@@ -22,6 +22,7 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
       "abort_blocked": test_abort_blocked();
       "abort_key": test_abort_key();
       "abort_halted": test_abort_halted();
+      "abort_flood": test_abort_flood();
       "weights": test_weights();
       default: slx_tb_error($sformatf("unknown abort test %s", name));
     endcase
@@ -705,5 +706,7 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
                 total_weight
                 ));
   endtask
+
+  `include "slx_tb_abort_flood.svh"
 
 endclass

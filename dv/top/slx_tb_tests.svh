@@ -54,7 +54,7 @@ class slx_tb_tests;
       "irq": test_irq();
       "irq_race": test_irq_race();
       "reorder": test_reorder();
-      "abort_blocked", "abort_key", "abort_halted", "weights": begin
+      "abort_blocked", "abort_key", "abort_halted", "abort_flood", "weights": begin
         slx_tb_abort_tests abort_tests = new(env, ctl, rng.next32());
         abort_tests.run(name);
       end

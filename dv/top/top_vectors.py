@@ -185,6 +185,10 @@ def set_abort_halted(rng, W):
     return secret_jobs(rng, W, 6) + short_jobs(rng, W, 12)
 
 
+def set_abort_flood(rng, W):
+    return [(OP_XGCD, 1, W) + random_pair(rng, W)] + short_jobs(rng, W, 320)
+
+
 # SECRET JOB SETS, each followed by the plain jobs the key tests run beside them
 PLAIN_JOBS = 8
 
@@ -277,6 +281,7 @@ SETS = {
     "abort_blocked": set_abort_blocked,
     "abort_key": set_abort_key,
     "abort_halted": set_abort_halted,
+    "abort_flood": set_abort_flood,
     "weights": lambda rng, W: short_jobs(rng, 64, 240),
 }
 

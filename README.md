@@ -185,6 +185,7 @@ and no result backpressure.
 | Exactly-once, in-order records per context, two contexts, small rings (`order_cpl`, `order_ring`) | proved, depth stated | PASS, bounded at depth 13 and 16, with the cores of the ring harness free to stay busy; the unbounded `order_pdr` runs timed out undecided (cpl 30 minutes, ring 45 minutes with 27 of 56 assertions proved) | `make ci` (`make formal-ci`), `make formal` |
 | Abort ends within a bound, same harness | proved, depth stated | not met. The harness bound of 37 cycles is worked out from the RTL and its longest abort ends near step 47. Depth 16 passes and does not reach it, and the depth-50 run passed steps 0 to 21 in 40 minutes before it was stopped | `make formal` |
 | Abort of a context at the top level, counted from the accepted CTX_CTRL.abort write, with other contexts' jobs running, fetched ahead, halted or stalled on the key port (`abort_blocked`, `abort_key`, `abort_halted`) | within C + k*L + S of the interface specification | longest 52 cycles against bounds of 8,552 to 48,014 cycles (35 aborts in the last two-core `make ci` run), on every build of the top list with two or more contexts | `make ci` (`make test`) |
+| Abort of a context whose records wait in the reorder storage while the records of every other context arrive in order and the W channel is stalled 95% of the time (`abort_flood`) | within C + k*L + S, and at most the write terms of k in write bursts ahead of its last record | 904 to 7,213 cycles against bounds of 26,796 to 318,536 cycles, and 41 to 196 write bursts against 146 to 638, on every build of the top list with two or more contexts. One record of every other context was written between two records of the aborting context | `abort_flood` run alone on each build, as `scripts/top_tests.sh` runs it |
 | Termination within the constant-time bound, W = 8 | proved, depth stated | PASS, bounded at depth 20 | `make formal` |
 | Constant-time cycle count independent of the data, W = 8 | proved | PASS at depth 104, both tasks (valid 60 minutes, errors 85 minutes, one core each) | `make formal` |
 | Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.7% of lines (1,462 of 1,481), 97.4% of branches (1,085 of 1,114) | `make ci` (`make coverage`) |
