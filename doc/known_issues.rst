@@ -234,7 +234,24 @@ pass counter of ``slx_seq`` (``pc_q``) through the fold word select of
 endpoints). Under GNU ``time -v`` no process of the run went above
 0.9 GB. Each unit below has the worst slack of the paths that end in it:
 
-=============  ========  ======  ===========  =====================================
+=============  ========  ======  ===========  ============================================
+Unit           Cells     Flops   Worst slack  Worst path
+=============  ========  ======  ===========  ============================================
+``slx_regs``   13,711    1,880   +471.6 ps    write address to the context configuration
+``slx_ring``   20,836    3,861   +800.9 ps    configuration of ``slx_regs`` to ``sq_fetch_q``
+``slx_dma``    8,456     1,756   +714.0 ps    ``m_axi_awready_i`` to a write queue pointer
+``slx_stage``  16,363    2,350   +335.7 ps    ``key_in_valid_i`` to the key request
+``slx_cpl``    62,649    11,711  +606.0 ps    reorder ``expected_q`` to the read payload
+``slx_key``    2,520     383     +568.4 ps    ``key_in_valid_i`` to ``id_epoch_q``
+``slx_red``    71,162    2,334   +895.2 ps    sequencer state to the triple ``a3_q``
+``slx_ctl``    2,233     254     +450.4 ps    ``slx_seq`` to the u select copies
+``slx_cpa``    15,577    1,481   +429.8 ps    job token of ``slx_seq`` to a lane pair sum
+``slx_chk``    29,605    2,177   +125.1 ps    ``pc_q`` of ``slx_seq`` to ``res_sum_q``
+``slx_seq``    6,750     987     +490.5 ps    slot state of ``slx_stage`` to ``ct_count_q``
+``slx_dbg``    2,031     254     +1,004.2 ps  sequencer state to ``chunk_q``
+``slx_top``    12        4       +1,137.3 ps  ``debug_en_i`` to the strap synchronizer
+=============  ========  ======  ===========  ============================================
+
 After these runs, ``slx_chk`` registers the sign and the field expectations
 of the port comparison. Alone at W = 64 (``syn/synth.sh slx_chk rtl/common.f
 rtl/core.f W=64``, every input at 30% of the period) it meets the clock with
@@ -389,9 +406,10 @@ four ways:
   buffers of the top-level reset tree. With 20 ps, hold repair put about
   280 ps of buffers on the reset of ``slx_regs``, and its recovery check
   then failed by 5.7 ps.
-- Hold is repaired to a margin of 5 ps, and hold repair may add buffers up
-  to 60% of the instances (``syn/repair.tcl``). Without the margin,
-  ``slx_key`` lost 1.8 ps of hold slack in detailed routing.
+- Hold is repaired to a margin of 5 ps, 10 ps in ``slx_cpa`` and
+  ``slx_ctl``, and hold repair may add buffers up to 60% of the instances
+  (``syn/repair.tcl``). Without the margin, ``slx_key`` lost 1.8 ps of hold
+  slack in detailed routing.
 
 Hold repair adds thousands of buffers in some units. We looked at the hold
 slack at BC after clock tree synthesis and before any repair, with the
@@ -439,30 +457,64 @@ make target.
 These runs completed, each with ``scripts/pnr.sh UNIT`` as the step of
 ``make pnr`` for the unit.
 
-============  ========  =========  ========  =======  ========  =======  ==========  ======
-Unit          Size      Instances  Setup WC  Hold BC  Setup BC  Hold WC  Router DRC  Routed
-============  ========  =========  ========  =======  ========  =======  ==========  ======
-``slx_key``   one core      6,853     +46.0     +2.3    +360.5    +43.0           0  yes
-``slx_dma``   one core     30,038    +188.0     +1.7    +422.6    +41.5           0  yes
-``slx_ctl``   W = 64        5,027     +41.2     +2.7    +470.6    +33.4           0  yes
-``slx_dbg``   W = 64        5,438    +444.2     +2.9    +548.0    +37.2           0  yes
-``slx_seq``   W = 64       21,797    +118.2     +0.2    +387.3    +33.5           0  yes
-============  ========  =========  ========  =======  ========  =======  ==========  ======
+=============  ========  =========  ========  =======  ========  =======  ==========  ======
+Unit           Size      Instances  Setup WC  Hold BC  Setup BC  Hold WC  Router DRC  Routed
+=============  ========  =========  ========  =======  ========  =======  ==========  ======
+``slx_key``    one core      6,853     +46.0     +2.3    +360.5    +43.0           0  yes
+``slx_dma``    one core     30,038    +188.0     +1.7    +422.6    +41.5           0  yes
+``slx_ctl``    W = 64        5,885     +30.2     +2.4    +493.8    +18.7           0  yes
+``slx_dbg``    W = 64        5,438    +444.2     +2.9    +548.0    +37.2           0  yes
+``slx_seq``    W = 64       21,797    +118.2     +0.2    +387.3    +33.5           0  yes
+``slx_ring``   W = 128      75,011     +78.4     +2.3    +355.6    +29.6           0  yes
+``slx_stage``  W = 128      50,882    +108.6     +1.0    +406.4    +17.3           0  yes
+``slx_cpa``    W = 64       49,014    +207.5     +6.3    +404.9    +44.0           0  yes
+``slx_regs``   W = 128      49,535     +10.9     +2.4    +640.0    +29.2           0  yes
+=============  ========  =========  ========  =======  ========  =======  ==========  ======
 
 Slacks are in picoseconds, and the instances include the tap, fill and hold
-buffer cells. ``slx_dma`` is placed at 30% utilization with a placement
-density of 0.40, the other units at 45% and 0.55. An earlier
-``slx_dma`` run at 45% was stopped for time with 1,678 violations left by
-the first pass of detailed routing. At 30% the first pass left 1,604, the
-first repair pass 185, and routing converged in 28 minutes on two threads.
-The unit carries 1,891 hold buffers.
+buffer cells. ``slx_key``, ``slx_ctl``, ``slx_dbg`` and ``slx_seq`` are
+placed at 45% utilization with a placement density of 0.55, the other
+units at 30% and 0.40. An earlier ``slx_dma`` run at 45% was stopped for
+time with 1,678 violations left by the first pass of detailed routing. At
+30% the first pass left 1,604, the first repair pass 185, and routing
+converged in 28 minutes on two threads. The unit carries 1,891 hold
+buffers.
 
-The five units above ran with 20 ps on every data input, which is stricter
-than the flop-driven delays, so their figures stand. The runs below used the
-current constraints with the sparser floorplan (30% and 0.40), two threads
-for ``slx_red`` and one for the others, except ``slx_ring`` at 45% and 0.55.
-``slx_cpa``, ``slx_regs``, ``slx_stage`` and ``slx_ring`` ran beside
-``slx_red``. These checks fail or have not run:
+``slx_key``, ``slx_dma``, ``slx_dbg`` and ``slx_seq`` ran with 20 ps on
+every data input, which is stricter than the flop-driven delays, so their
+figures stand. The others ran on the current RTL and constraints:
+
+- ``slx_ctl`` (21 hold buffers) now carries the upset checks. With the 5 ps
+  hold margin it routed with no violation but failed hold at BC by 1.1 ps,
+  from ``b0_low_i[4]`` into ``kb0_q[28]`` (+27.5 ps setup at WC). With a
+  10 ps margin it meets both corners.
+
+- ``slx_ring`` (20,845 cells from the flow's synthesis, 3,410 hold buffers)
+  routed in 35 minutes, 22 of them detailed routing on five threads. The
+  setup slack at WC was +10.4 ps after global routing, on the output
+  ``cancel_ready_o`` from the status flops, and +78.4 ps in the extracted
+  design.
+- ``slx_stage`` (14,758 cells, 2,112 hold buffers) routed in 87 minutes,
+  72 of them detailed routing on two threads. The first pass left 4,272
+  violations, and the repair passes brought them to 791, 564 and then 0.
+- ``slx_cpa`` (15,431 cells, 907 hold buffers) is repaired to a hold margin
+  of 10 ps. The run before it, with 5 ps, routed with no violation and met
+  setup (+199.8 ps at WC), but one hold path at BC failed by 0.7 ps in the
+  extracted design, from ``start_i`` through an ``AO21x1_ASAP7_75t_R`` and
+  one hold buffer into ``double_b_q``. That path had lost 6.5 ps from global
+  routing.
+- ``slx_regs`` (13,790 cells, 904 hold buffers) routed in 73 minutes, 62 of
+  them detailed routing on two threads (4,320, 553, 236 and 0 violations).
+  Its worst setup paths run from the count inputs (``count_error_i``,
+  ``count_rerun_i``, 30% of the period) through the increment of a 32-bit
+  job counter. The RTL gives these inputs as counter enables, but the flow's
+  synthesis folds them into the carry chain of the increment. After global
+  routing the path from ``count_rerun_i`` failed by 2.9 ps, and in the
+  extracted design the worst is +10.9 ps, so the margin is thin.
+  Registering these inputs as ``core_busy_i`` is would lift it, at the cost
+  of a cycle of lag in JOBS_DONE and the other counters.
+
+These checks fail or have not run:
 
 - ``check:pnr_slx_red``: detailed routing did not finish. After global
   routing the setup slack at WC was +292.9 ps and the hold slack +5.7 ps,
@@ -472,66 +524,73 @@ for ``slx_red`` and one for the others, except ``slx_ring`` at 45% and 0.55.
   2,046, and the run was stopped for time in the third, after 2 hours 24
   minutes of detailed routing, with the router at a peak of 12.6 GB. At 45%
   the first pass had left 13,473, and that run was killed by the kernel at
-  9.9 GB while other runs shared the machine. The sparser floorplan barely
-  changed the count, so the violations are local to the M2 pin access and
-  not a matter of congestion.
-- ``check:pnr_slx_regs``: detailed routing did not finish. On the RTL that
-  registers the doorbell and completion-head checks, the setup slack after
-  global routing was +3.0 ps at WC and the hold slack +5.8 ps, with 19,428
-  instances and 1,325 hold buffers. The worst path runs from ``core_busy_i``
-  (30% of the period) through the carry chain of the 32-bit busy counter
-  into ``busy_q[31]``, so routing parasitics may still take it negative.
-  The run was stopped at 30% of the first pass of detailed routing, with
-  894 violations, when free memory fell to 0.7 GB beside ``slx_red``. On
-  the RTL before the change, setup failed by up to 74.8 ps at 1,257
-  endpoints after global routing. Synthesis of the unit alone on the new
-  RTL (``syn/synth.sh slx_regs`` at W = 128, one core, eight contexts,
-  before placement) gives +226.7 ps on the check into the registered result
-  and +464.2 ps from ``status_i`` to the configuration outputs. Since these
-  runs, the RTL also registers ``core_busy_i`` before the busy counter. The
-  layout has not been repeated on that RTL.
-- ``check:pnr_slx_stage``: detailed routing has not run. On the RTL with the
-  registered key request, the setup slack after global routing was +42.6 ps
-  at WC and the hold slack +5.2 ps, with 18,725 instances and 2,123 hold
-  buffers (2,975 on the old RTL and constraints). The run was stopped as
-  detailed routing began, for memory. On the old RTL, setup failed by
-  14.2 ps from ``abort_i`` to ``key_req_words_o``, and the first pass of
-  detailed routing at 45% left 4,533 violations. Only ``key_req_valid_o``
-  still sees ``abort_i``, and synthesized alone at W = 128 with an ideal
-  clock (``syn/synth.sh slx_stage rtl/top.f W=128 NUM_CTX=8``) that path has
-  +469.9 ps. The unit grew from 13,792 to 14,818 cells, mostly for the
-  cancel output.
-- ``check:pnr_slx_cpa``: detailed routing did not finish. After global
-  routing the setup slack at WC was +173.4 ps and the hold slack +5.8 ps,
-  with 17,277 instances and 624 hold buffers. The run was stopped at 70% of
-  the first pass of detailed routing, with 1,244 violations, because free
-  memory beside ``slx_red`` fell to 2.2 GB. An earlier run at 45% left
-  3,951 violations after its first pass and was stopped for time at 80% of
-  the first repair pass, with 1,230 open.
-- ``check:pnr_slx_chk``: not laid out on the RTL that registers the rotated
-  and signed residue of g and the field expectations. On the old RTL, setup
-  failed at WC by 156.4 ps after global routing, from ``power_residue_i``
-  into ``port_ok_q``, and the first pass of detailed routing left 7,253
-  violations.
-- ``check:pnr_slx_cpl``: not laid out on the split RTL. On the unsplit RTL
-  (38,736 cells, three register-file macros, 5,928 hold buffers, 50%
-  utilization) the setup slack after global routing was +34.5 ps at WC and
-  the hold slack +5.0 ps. Detailed routing was stopped for time at 8,558
-  violations after 1 hour 45 minutes and 12.7 GB. The current RTL was
-  synthesized alone with an ideal clock (``syn/synth.sh slx_cpl rtl/top.f
-  W=128 NUM_CORES=1 NUM_CTX=8``). It has 63,842 cells and a worst slack of
-  +274.7 ps, and OpenSTA (``report_checks -from [all_inputs] -to
-  [all_outputs]`` with the unit constraints) finds no path from an input
-  port to an output port of that netlist.
-- ``check:pnr_slx_ring``: global routing has not finished. On the RTL of the
-  dispatch change the unit is 20,845 cells. After clock tree synthesis at
-  45% utilization the setup slack at WC was +55.3 ps and the hold slack
-  +5.0 ps, with 27,116 instances. Hold repair added 3,120 buffers for 2,543
-  endpoints below the margin. The run was stopped for time in global
-  routing.
+  9.9 GB while other runs shared the machine. A third run on five threads
+  reached the same figures after global routing (+292.9 ps and +5.7 ps, 734
+  hold buffers) and was killed by the kernel at 11.0 GB in the first pass
+  of detailed routing, beside two other detailed routing runs. The unit
+  needs about 13 GB in detailed routing and has to run alone. This is the
+  best figure of three attempts.
+- ``check:pnr_slx_cpl``: not routed on the current RTL. On the split RTL
+  before the current one (30% and 0.40, 50,422 instances, 6,017 hold
+  buffers) setup failed at WC after clock tree synthesis by 234.5 ps (total
+  -357.8 ps, two output ports). The path ran from ``abort_i`` through the
+  early posting of a slot and the round-robin pick of records without a
+  write into ``err_ready_o``. An input-to-output path gets 30% of the
+  period on each side, and the input delay is counted from a clock pin
+  whose latency was 420 ps. The run was stopped there. The RTL now drives
+  every output of ``slx_cpl`` from registers. It was synthesized alone with
+  an ideal clock (``syn/synth.sh slx_cpl rtl/top.f W=128 NUM_CORES=1
+  NUM_CTX=8``). It has 63,842 cells and a worst slack of +274.7 ps, and
+  OpenSTA (``report_checks -from [all_inputs] -to [all_outputs]`` with the
+  unit constraints) finds no path from an input port to an output port of
+  that netlist. Its layout has not been run. On the unsplit RTL (38,736
+  cells, 5,928 hold buffers) detailed routing was stopped for time at
+  8,558 violations after 1 hour 45 minutes and 12.7 GB.
+- ``check:pnr_slx_chk``: detailed routing did not finish. On the RTL that
+  registers the rotated and signed residue of g and the field expectations
+  (29,708 cells, 29,056 instances after global routing), the setup slack at
+  WC after global routing was +19.7 ps and the hold slack +6.0 ps. The first
+  pass of detailed routing left 7,268 violations on three threads, and the
+  run was stopped for time in the first repair pass. An earlier run on the
+  same RTL was killed by the kernel at 7.6 GB in detailed routing, beside
+  two other layout runs. On the old RTL, setup failed at WC by 156.4 ps
+  after global routing, from ``power_residue_i`` into ``port_ok_q``, and the
+  first pass of detailed routing left 7,253 violations.
 - ``slx_core`` at W = 64 is 74,156 cells, past the 60,000 cells that fill
   18 GB, so ``make pnr`` lays out its own units at W = 64 instead, each below
   40,000 cells.
+
+End-of-line keep-out on M2 is the largest class of first-pass violations, and
+its markers lie inside single cells. Mapped to the cell under each marker
+(``detailed_route -droute_end_iter 0`` and ``1`` in OpenROAD on the
+global-route database of the first ``slx_ctl`` run below), 96 of the 370 M2
+markers of the first pass and 39 of the 57 left after the first repair pass
+fall on six AO and OA cells (``AO221x1``, ``AO32x1``, ``AO222x2``, ``AO33x2``,
+``OA222x2`` and ``OA33x2``), which are 76 of the 2,663 instances. Their five
+or six short input pins sit on the 54 nm gate pitch and reach three or four M2
+tracks each, so the stubs of neighbouring pins meet end to end. These cells
+are 7.5% of the cells in the synthesis report of ``scripts/pnr.sh slx_red``
+(2,070 ``AO221x1`` among 38,073) and 3.5% in ``slx_ctl``. Hold buffers and
+flops carry few of the markers left after the first repair pass.
+
+We ran ``NUM_CORES=1 scripts/pnr.sh slx_ctl`` with the hold margin of 5 ps,
+as committed before and with the families of these cells (``AO221*``,
+``AO222*``, ``AO32*``, ``AO33*``, ``OA222*`` and ``OA33*``) added to
+``DONT_USE_CELLS``. That variable must be set with ``override`` and repeat
+the platform list, because the platform file assigns it later. CPU time is
+compared because both runs shared one core with other jobs. The repair
+passes closed two passes sooner, and the stubborn-tile pass for the last four
+violations (3.2 minutes of CPU) was not needed. The area was nearly
+unchanged (279.1 against 279.5 square microns). The hold slack differs with
+the placement and is not claimed as a fix. The setting has not been tried on
+``slx_red`` and is not in ``syn/config.mk``.
+
+=================  =====  ======================  =========  ==========  =============  ============
+Run                Cells  Violations per pass     Route CPU  Route peak  Setup WC (ps)  Hold BC (ps)
+=================  =====  ======================  =========  ==========  =============  ============
+As committed       2,152  493, 73, 25, 4, 4, 0    10.6 min   3.2 GB      +27.5          -1.1
+Cells not used     2,176  483, 27, 14, 0          6.5 min    1.2 GB      +34.3          +2.5
+=================  =====  ======================  =========  ==========  =============  ============
 
 ``make pnr`` ends with the gate-level run of ``slx_top`` at W = 128 with one
 core (``scripts/gate.sh``), on the netlist that ``syn/synth.sh`` writes. From

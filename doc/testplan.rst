@@ -598,23 +598,21 @@ Results
 ~~~~~~~
 
 ``make ci`` ran every unit, core and top-level test of ``make test`` with
-coverage on, on a clean clone pinned to two cores. The coverage check of that
-run stopped on ``slx_stage.sv``, which now holds instances only and has no
-points, and passed with these figures once that file was excluded like
-``slx_top.sv`` (``scripts/coverage.sh 90`` on the same data):
+coverage on, on a clean clone pinned to four cores, and its coverage check
+passed with these figures:
 
 =================================  ===================  ======
 Points                             Covered              Target
 =================================  ===================  ======
-Lines of ``rtl/``                  1,462 of 1,481       90%
+Lines of ``rtl/``                  1,476 of 1,495       90%
                                    (98.7%)
-Branches of ``rtl/``               1,085 of 1,114       90%
-                                   (97.4%)
+Branches of ``rtl/``               1,103 of 1,134       90%
+                                   (97.3%)
 Covergroup bins and RTL cover      492 of 492, and 2    all
 properties                         excluded
 =================================  ===================  ======
 
-The 48 missed lines and branches are listed in ``build/coverage/missed.txt``
+The 50 missed lines and branches are listed in ``build/coverage/missed.txt``
 after the run. Most of them are in ``slx_ctl`` (20), ``slx_seq`` (9) and
 ``slx_chk`` (8).
 

@@ -87,7 +87,11 @@ alone: `formal_order_cpl` lacked the AXI package in its file list (PASS in
 which is now excluded like `slx_top.sv` (PASS on the same data). The
 top-level tests take the largest share, followed by the core vector runs
 and the 42 mutant rows (690 s). `JOBS` defaults to the number of cores
-that `nproc` reports.
+that `nproc` reports. The latest tree, with the registered outputs of
+`slx_cpl`, the `slx_chk` compare registers and `abort_flood`, was run with
+`.ci/run` on a clean clone with an empty HOME pinned to four cores
+(`taskset -c 0-3`) beside layout jobs. It passed 350 checks and failed none
+in 26 minutes (1,535 s). Its two-core time was not measured.
 
 Every check writes its elapsed seconds to `build/times.txt`. The Verilator
 C++ builds go through ccache with the cache in `build/ccache`, so the
@@ -175,7 +179,7 @@ and no result backpressure.
 | `slx_ctl` control path at W = 1,024 timed alone, low-bit flops of `slx_red` to the select copies, with the op one-hot and delta parity checks | slack at least 0 at 1,739 ps | +428.3 ps (worst path of the run +359.4 ps, from the bit lengths at 30% input delay) | `make synth` |
 | Worst setup slack, `slx_top` W = 128 one core (251,905 cells), slow corner, before placement | at least 0 | +125.1 ps, no failing endpoint (before the two `slx_chk` path fixes: -262.7 ps at 6 endpoints) | `make synth` |
 | Worst setup slack after the fixes, `slx_core` W = 128 with the Bezout variables as black boxes (65,398 cells), slow corner, before placement | at least 0 | +140.6 ps, no failing endpoint | `make synth` |
-| Layout, every unit at its `make pnr` size: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | not met. `slx_key` and `slx_dma` (one core) and `slx_ctl`, `slx_dbg` and `slx_seq` (W = 64) are routed with no violation, with +46.0, +188.0, +41.2, +444.2 and +118.2 ps setup slack at WC and +2.3, +1.7, +2.7, +2.9 and +0.2 ps hold slack at BC. `slx_red`, `slx_cpa` (both W = 64), `slx_regs` and `slx_stage` meet setup and hold after global routing (+292.9, +173.4, +3.0 and +42.6 ps setup at WC) but did not finish detailed routing. `slx_ring` meets setup and hold after clock tree synthesis (+55.3 ps at WC) and was stopped in global routing. `slx_chk` and `slx_cpl` have not been laid out on their current RTL (see the known issues) | `make pnr` |
+| Layout, every unit at its `make pnr` size: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | not met. Routed with no violation and met at both corners: `slx_key`, `slx_dma`, `slx_ring`, `slx_stage` and `slx_regs` (W = 128, one core) with +46.0, +188.0, +78.4, +108.6 and +10.9 ps setup slack at WC and +2.3, +1.7, +2.3, +1.0 and +2.4 ps hold slack at BC, and `slx_ctl`, `slx_dbg`, `slx_seq` and `slx_cpa` (W = 64) with +30.2, +444.2, +118.2 and +207.5 ps and +2.4, +2.9, +0.2 and +6.3 ps. `slx_red` and `slx_chk` meet setup and hold after global routing (+292.9 and +19.7 ps setup at WC) but have not finished detailed routing. `slx_cpl` failed setup after clock tree synthesis by 234.5 ps on an input-to-output path that the RTL has since removed, and has not been laid out again (see the known issues) | `make pnr` |
 | Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` |
 | Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 100.00% (613 of 613), and 176 of 176 named points | `make faults` |
 | Same at W = 64 | at least 99% | 100.00% (322 of 322). Of the named points 183 of 184, the miss is on `red.zero_q` and changes the iteration count only (see the known issues) | `make faults` |
@@ -188,7 +192,7 @@ and no result backpressure.
 | Abort of a context whose records wait in the reorder storage while the records of every other context arrive in order and the W channel is stalled 95% of the time (`abort_flood`) | within C + k*L + S, and at most the write terms of k in write bursts ahead of its last record | 904 to 7,213 cycles against bounds of 26,796 to 318,536 cycles, and 41 to 196 write bursts against 146 to 638, on every build of the top list with two or more contexts. One record of every other context was written between two records of the aborting context | `abort_flood` run alone on each build, as `scripts/top_tests.sh` runs it |
 | Termination within the constant-time bound, W = 8 | proved, depth stated | PASS, bounded at depth 20 | `make formal` |
 | Constant-time cycle count independent of the data, W = 8 | proved | PASS at depth 104, both tasks (valid 60 minutes, errors 85 minutes, one core each) | `make formal` |
-| Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.7% of lines (1,462 of 1,481), 97.4% of branches (1,085 of 1,114) | `make ci` (`make coverage`) |
+| Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.7% of lines (1,476 of 1,495), 97.3% of branches (1,103 of 1,134) | `make ci` (`make coverage`) |
 | Covergroup bins of the unit, core and top-level testbenches and RTL cover properties | every bin hit or excluded | 492 of 492, 2 excluded with their reasons | `make ci` (`make coverage`) |
 
 The constant-time bound study (`make nct`) runs every pair exhaustively up to
