@@ -99,6 +99,17 @@ export PLACE_DENSITY = $(or $(SLX_DENSITY_$(DESIGN)),0.55)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# CELLS
+# The M2 end-of-line markers of the first routing pass fall mostly inside
+# these AO and OA cells, whose five or six input pins reach three or four M2
+# tracks each on the gate pitch, so their stubs meet end to end. Leaving them
+# out cut the routing CPU of slx_ctl from 10.6 to 6.5 minutes at the same
+# area. The platform assigns DONT_USE_CELLS after this file is read, so the
+# setting is an override that repeats the platform's list.
+SLX_DONT_USE = AO221* AO222* AO32* AO33* OA222* OA33*
+override DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* $(SLX_DONT_USE)
+export DONT_USE_CELLS
+
 # TIMING REPAIR
 # Hold is repaired to 5 ps, because detailed routing took up to 2 ps of the
 # hold slack left after global routing.
