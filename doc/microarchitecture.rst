@@ -602,6 +602,16 @@ ZEROIZE before the HANDOFF of a secret job.
 - CHECK compares the residue identity and the written fields. HANDOFF posts
   the result and releases the stage slot.
 
+``slx_seq`` is split in two. It keeps the state machine, the held job, the
+compared copies and the debug halt, and ``slx_seq_decode`` decodes the
+commands to ``slx_red``, ``slx_cpa`` and ``slx_chk`` from the state, the pass
+and the pass counter. The decode also holds the registered power residue of
+the port check. The split changed no behaviour. Yosys proved the split unit
+equivalent to the single module it replaced (flattened, ``equiv_make``,
+``equiv_simple -seq 2``, ``equiv_induct``, ``equiv_status -assert``) at W =
+64, 256 and 1,024 with eight contexts. The proof is not part of any make
+target.
+
 Between the post check and the first result word the job waits in SQ_SLOT
 for a free result slot. Both slots can hold secret results of other
 contexts behind a stalled key port, so an abort of the job's context ends

@@ -28,8 +28,8 @@ depth 104
 abc bmc3
 
 [script]
-valid: read_slang -D FORMAL -D SLX_NO_ASSERT -I . slx_pkg.sv slx_core_pkg.sv slx_csa.sv slx_red_bezout.sv slx_bound_check.sv slx_red.sv slx_ctl.sv slx_fifo.sv slx_cpa_lane.sv slx_cpa.sv slx_chk.sv slx_dbg.sv slx_seq.sv slx_core.sv slx_fv_ct.sv --top slx_fv_ct -G W=8
-errors: read_slang -D FORMAL -D SLX_NO_ASSERT -D SLX_FV_CT_ERRORS -I . slx_pkg.sv slx_core_pkg.sv slx_csa.sv slx_red_bezout.sv slx_bound_check.sv slx_red.sv slx_ctl.sv slx_fifo.sv slx_cpa_lane.sv slx_cpa.sv slx_chk.sv slx_dbg.sv slx_seq.sv slx_core.sv slx_fv_ct.sv --top slx_fv_ct -G W=8
+valid: read_slang -D FORMAL -D SLX_NO_ASSERT -I . slx_pkg.sv slx_core_pkg.sv slx_csa.sv slx_red_bezout.sv slx_bound_check.sv slx_red.sv slx_ctl.sv slx_fifo.sv slx_cpa_lane.sv slx_cpa.sv slx_chk.sv slx_dbg.sv slx_seq_decode.sv slx_seq.sv slx_core.sv slx_fv_ct.sv --top slx_fv_ct -G W=8
+errors: read_slang -D FORMAL -D SLX_NO_ASSERT -D SLX_FV_CT_ERRORS -I . slx_pkg.sv slx_core_pkg.sv slx_csa.sv slx_red_bezout.sv slx_bound_check.sv slx_red.sv slx_ctl.sv slx_fifo.sv slx_cpa_lane.sv slx_cpa.sv slx_chk.sv slx_dbg.sv slx_seq_decode.sv slx_seq.sv slx_core.sv slx_fv_ct.sv --top slx_fv_ct -G W=8
 prep -top slx_fv_ct
 flatten
 cutpoint w:*u_chk.ok_q w:*u_chk.inverse_ok_q w:*u_chk.port_ok_q w:*u_red.zero_q w:*u_core.cpa_sign_a w:*u_core.cpa_sign_b w:*u_core.cpa_unit
@@ -50,6 +50,7 @@ async2sync
 ../rtl/core/slx_cpa.sv
 ../rtl/core/slx_chk.sv
 ../rtl/core/slx_dbg.sv
+../rtl/core/slx_seq_decode.sv
 ../rtl/core/slx_seq.sv
 ../rtl/core/slx_core.sv
 slx_fv_ct.sv

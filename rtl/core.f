@@ -8,5 +8,6 @@ rtl/core/slx_cpa_lane.sv
 rtl/core/slx_cpa.sv
 rtl/core/slx_chk.sv
 rtl/core/slx_dbg.sv
+rtl/core/slx_seq_decode.sv
 rtl/core/slx_seq.sv
 rtl/core/slx_core.sv

@@ -54,6 +54,35 @@ package slx_core_pkg;
     CMD_READ_BZ = 3'd5   // word readout of u, y, m and n
   } slx_cmd_e;
 
+  // SEQUENCER STATES AND RESULT PASSES
+  typedef enum logic [3:0] {
+    SQ_SWEEP,
+    SQ_IDLE,
+    SQ_DISPATCH,
+    SQ_LOAD,
+    SQ_INIT_PREP,
+    SQ_INIT,
+    SQ_ITER,
+    SQ_POST_HOLD,
+    SQ_POST_CHECK,
+    SQ_SLOT,
+    SQ_PASS,
+    SQ_FINISH,
+    SQ_FAIL,
+    SQ_ABORT,
+    SQ_RESULT,
+    SQ_ZERO
+  } slx_seq_state_e;
+
+  typedef enum logic [2:0] {
+    PS_SUM,
+    PS_FIX,
+    PS_COEF,
+    PS_COPY,
+    PS_REDUCE,
+    PS_PICK
+  } slx_seq_pass_e;
+
   // CONSTANT REGISTER COMMANDS (a0, b0 and their triples), current cycle
   typedef enum logic [1:0] {
     CONST_HOLD  = 2'd0,

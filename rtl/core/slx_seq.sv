@@ -105,44 +105,12 @@ module slx_seq
     output logic [DbgJobBits-1:0] dbg_job_o
 );
 
-  localparam int unsigned NP = slx_field_words(W);  // words per result pass
-  localparam int unsigned NC = slx_const_words(W);  // words of the constant registers
   localparam int unsigned CountBits = IterBits;
   localparam int unsigned Watchdog = 2 * W + 16;
   localparam int unsigned ZeroLast = slx_zeroize_cycles(W) - 1;
-  localparam int unsigned FillLast = slx_buffer_depth(W);
 
-  // STATES
-  typedef enum logic [3:0] {
-    SQ_SWEEP,
-    SQ_IDLE,
-    SQ_DISPATCH,
-    SQ_LOAD,
-    SQ_INIT_PREP,
-    SQ_INIT,
-    SQ_ITER,
-    SQ_POST_HOLD,
-    SQ_POST_CHECK,
-    SQ_SLOT,
-    SQ_PASS,
-    SQ_FINISH,
-    SQ_FAIL,
-    SQ_ABORT,
-    SQ_RESULT,
-    SQ_ZERO
-  } seq_state_e;
-
-  typedef enum logic [2:0] {
-    PS_SUM,
-    PS_FIX,
-    PS_COEF,
-    PS_COPY,
-    PS_REDUCE,
-    PS_PICK
-  } pass_id_e;
-
-  seq_state_e state_q, state_d;
-  pass_id_e pass_q, pass_d;
+  slx_seq_state_e state_q, state_d;
+  slx_seq_pass_e pass_q, pass_d;
   logic [7:0] pc_q, pc_d;  // cycle within LOAD or a pass
   slx_staged_t job_q;
   slx_result_t result_q, result_d;
@@ -150,7 +118,6 @@ module slx_seq
   // job facts
   logic is_inv, ct, substitute_q, substitute_d, swap;
   logic [PowerBits-1:0] power;
-  logic [5:0] word_shift;
   logic [CountBits-1:0] ct_count_q;
   logic ct_last_q;  // the next ITER cycle is the last of a constant-time run
   logic job_parity_q;  // even parity of job_q, taken with the job
@@ -162,7 +129,6 @@ module slx_seq
   assign ct = job_q.job.ct;
   assign swap = job_q.swap && !substitute_q;
   assign power = substitute_q ? '0 : job_q.power;
-  assign word_shift = power[PowerBits-1:6];
   assign aborting = |(abort_i & (NX'(1) << job_q.job.ctx));
 
   // run facts
@@ -181,7 +147,7 @@ module slx_seq
   logic unit_modulus;
   logic zero_now;
   logic finish_ready, port_ready, inverse_check;
-  seq_state_e handoff;  // a secret job is zeroized before its handoff
+  slx_seq_state_e handoff;  // a secret job is zeroized before its handoff
 
   assign zero_now = zero_a_i || zero_b_i;
   assign ct_total = CountBits'(slx_ct_iterations(32'(job_q.job.width))) + CountBits'(2);
@@ -616,209 +582,76 @@ module slx_seq
   assign bitlen_a_o = substitute_q ? WidthBits'(1) : job_q.bitlen_a;
   assign bitlen_b_o = substitute_q ? WidthBits'(1) : job_q.bitlen_b;
 
-  // LOAD WORDS
-  // Stage words while the stream runs, then zero words up to the register size.
-  // A substituted job still waits for the stage stream and only replaces its
-  // data, so its load takes exactly as long as that of a valid job.
-  logic load_active, load_valid;
-  logic [63:0] load_a, load_b;
-
-  assign load_active = state_q == SQ_LOAD && pc_q != 8'd0 && pc_q <= 8'(NC);
-  assign load_valid = load_active && (stream_q ? word_valid_i : 1'b1);
-  assign load_a = substitute_q ? {63'd0, pc_q == 8'd1} : stream_q ? word_a_i : '0;
-  assign load_b = substitute_q ? {63'd0, pc_q == 8'd1} : stream_q ? word_b_i : '0;
-
-  // PASS INPUTS
-  logic pass_input;
-
-  assign pass_input = state_q == SQ_PASS && pc_q != 8'd0 && pc_q <= 8'(NP);
-
-  // COMMAND FOR THE NEXT CYCLE
-  always_comb begin
-    cmd_o = CMD_HOLD;
-    unique case (state_q)
-      SQ_SWEEP: cmd_o = CMD_CLEAR;
-      SQ_INIT_PREP: cmd_o = CMD_INIT;
-      SQ_INIT: cmd_o = bubble ? CMD_HOLD : CMD_ITER;
-      SQ_ITER: cmd_o = ((ct && ct_last_q) || bubble) ? CMD_HOLD : CMD_ITER;
-      SQ_ABORT, SQ_ZERO: cmd_o = CMD_CLEAR;
-      SQ_PASS: begin
-        if (pass_q == PS_SUM && 9'(pc_q) + 9'd1 >= 9'(word_shift) + 9'd1 &&
-            9'(pc_q) + 9'd1 <= 9'(NP)) begin
-          cmd_o = CMD_READ_AB;
-        end else if (pass_q == PS_COEF && 9'(pc_q) + 9'd1 <= 9'(NP)) begin
-          cmd_o = CMD_READ_BZ;
-        end
-      end
-      default: ;
-    endcase
-  end
-
-  // CONSTANT REGISTERS
-  always_comb begin
-    const_cmd_o = CONST_HOLD;
-    const_word_a_o = load_a;
-    const_word_b_o = load_b;
-    if (state_q == SQ_SWEEP || state_q == SQ_ABORT || state_q == SQ_ZERO) begin
-      const_cmd_o = CONST_CLEAR;
-    end else if (load_valid) begin
-      const_cmd_o = CONST_SHIFT;
-    end else if (pass_input && pass_q == PS_REDUCE) begin
-      const_cmd_o = CONST_SHIFT;
-      const_word_a_o = '0;
-      const_word_b_o = '0;
-    end
-  end
-
-  // CPA CONTROL
-  // A zeroization empties the buffer, writes zeros to every entry and empties
-  // it again, so it always takes the same number of cycles.
-  logic pass_setup, zero_clear, zero_fill;
-
-  assign zero_clear = state_q == SQ_ZERO && (pc_q == 8'd0 || pc_q == 8'(FillLast + 1));
-  assign zero_fill = state_q == SQ_ZERO && pc_q != 8'd0 && pc_q <= 8'(FillLast);
-
-  assign pass_setup = state_q == SQ_PASS && pc_q == 8'd0;
-  assign cpa_clear_o = (state_q == SQ_SWEEP && sweep_full_q) || state_q == SQ_ABORT ||
-      (state_q == SQ_LOAD && pc_q == 8'd0) || (pass_setup && pass_q == PS_COEF) || zero_clear;
-  assign cpa_fill_o = (state_q == SQ_SWEEP && !cpa_full_i && !sweep_full_q) || zero_fill;
-  assign cpa_start_o = (state_q == SQ_LOAD && pc_q == 8'd0) || pass_setup;
-  assign cpa_bit_shift_o = power[5:0];
-  assign cpa_negate_o = sign_r_q;
-  assign cpa_modulus_a_o = swap;
-  assign cpa_minus_a_o = !sign_c_q;
-  assign cpa_double_b_o = sign_c_q;
-  assign cpa_buffer_zero_o = pass_q == PS_PICK && source_q == 2'd3;
-  assign cpa_zero_data_o = substitute_q;
-
-  always_comb begin
-    cpa_pass_o = PASS_PRE;
-    cpa_field_o = 2'd0;
-    cpa_write_o = 1'b0;
-    cpa_push_o = 1'b0;
-    cpa_push_lane_b_o = 1'b1;
-    if (state_q == SQ_PASS) begin
-      unique case (pass_q)
-        PS_SUM: begin
-          cpa_pass_o  = PASS_SUM;
-          cpa_write_o = 1'b1;
-          cpa_push_o  = 1'b1;
-        end
-        PS_FIX: begin
-          cpa_pass_o  = PASS_BUFFER;
-          cpa_write_o = sign_r_q && !(is_inv && invertible_q);
-        end
-        PS_COEF: begin
-          cpa_pass_o = PASS_COEF;
-          cpa_field_o = swap ? 2'd2 : 2'd1;
-          cpa_write_o = !is_inv;
-          cpa_push_o = 1'b1;
-          cpa_push_lane_b_o = !is_inv || swap;
-        end
-        PS_COPY: begin
-          cpa_pass_o  = PASS_BUFFER;
-          cpa_field_o = swap ? 2'd1 : 2'd2;
-          cpa_write_o = 1'b1;
-        end
-        PS_REDUCE: begin
-          cpa_pass_o  = PASS_REDUCE;
-          cpa_write_o = invertible_q;
-          cpa_push_o  = 1'b1;
-        end
-        PS_PICK: begin
-          cpa_pass_o  = PASS_BUFFER;
-          cpa_write_o = invertible_q && (source_q == 2'd1 || source_q == 2'd2 || source_q == 2'd3);
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  assign cpa_in_valid_o = load_valid || pass_input;
-  assign cpa_in_first_o = (load_valid && pc_q == 8'd1) || (pass_input && pc_q == 8'd1);
-  assign cpa_in_last_o  = (load_valid && pc_q == 8'(NC)) || (pass_input && pc_q == 8'(NP));
-  assign cpa_in_zero_o  = 9'(pc_q) < 9'(word_shift) + 9'd1;
-  assign cpa_load_a_o   = load_a;
-  assign cpa_load_b_o   = load_b;
-
-  // CHECKER CONTROL
-  // the SUM pass runs q words late, so its first word has weight 2^(-64q)
-  logic [7:0] triple_shift, shift_residue;
-
-  assign triple_shift = 8'(3) * 8'(word_shift);
-  assign shift_residue = (triple_shift >= 8'd61) ? triple_shift - 8'd61 : triple_shift;
-  assign chk_clear_o = state_q == SQ_SWEEP || state_q == SQ_ABORT || state_q == SQ_ZERO;
-  assign chk_start_exponent_o = (state_q == SQ_PASS && pass_q == PS_SUM && shift_residue != '0) ?
-      6'(8'd61 - shift_residue) : 6'd0;
-  assign chk_check_start_o = state_q == SQ_PASS && pass_q == PS_COEF && cpa_done_i;
-  assign chk_sign_o = sign_r_q;
+  // INVERSE CHECK
   assign chk_inverse_start_o = finish_ready && check_ok_q && inverse_check && !inverse_started_q;
   assign chk_coef_from_cm_o = swap;
   assign chk_inverse_k_o = k_q;
 
-  // RESULT PORT CHECK
-  // An inverse is checked against c + k*M instead, except the zero written
-  // for a modulus of 1.
-  // The power residue is registered to keep the mod-61 reduction off the path
-  // into the port comparison. Its inputs are fixed from dispatch, long before
-  // the first result word.
-  logic [7:0] power_sum;
-  logic [5:0] power_residue_q;
-
-  assign power_sum = shift_residue + 8'(power[5:0]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      power_residue_q <= '0;
-    end else if (zeroize_end_o) begin
-      power_residue_q <= '0;
-    end else begin
-      power_residue_q <= (power_sum >= 8'd122) ? 6'(power_sum - 8'd122) :
-                         (power_sum >= 8'd61) ? 6'(power_sum - 8'd61) : 6'(power_sum);
-    end
-  end
-
-  assign chk_power_residue_o = power_residue_q;
-  assign chk_port_clear_o = state_q == SQ_SLOT;
-  assign chk_port_required_o = is_inv ? 3'b001 : 3'b111;
-
-  always_comb begin
-    chk_port_expect_o = {EXPECT_NONE, EXPECT_NONE, EXPECT_NONE};
-    if (substitute_q) begin
-      chk_port_expect_o = is_inv ? {EXPECT_NONE, EXPECT_NONE, EXPECT_ZERO} :
-                                   {EXPECT_ZERO, EXPECT_ZERO, EXPECT_ZERO};
-    end else if (!is_inv) begin
-      chk_port_expect_o = swap ? {EXPECT_CU, EXPECT_CM, EXPECT_G} :
-                                 {EXPECT_CM, EXPECT_CU, EXPECT_G};
-    end else if (!invertible_q) begin
-      chk_port_expect_o[0] = EXPECT_G;
-    end else if (unit_modulus) begin
-      chk_port_expect_o[0] = EXPECT_ZERO;
-    end
-  end
-
-  always_comb begin
-    chk_fold_enable_o = '0;
-    chk_fold_target_o = {RES_B0, RES_A0};
-    unique case (state_q)
-      SQ_LOAD: chk_fold_enable_o = 2'b11;
-      SQ_PASS: begin
-        unique case (pass_q)
-          PS_SUM: begin
-            chk_fold_enable_o = 2'b01;
-            chk_fold_target_o = {RES_B0, RES_SUM};
-          end
-          PS_COEF: begin
-            chk_fold_enable_o = 2'b11;
-            chk_fold_target_o = {RES_CM, RES_CU};
-          end
-          default: ;
-        endcase
-      end
-      default: ;
-    endcase
-  end
-
+  // DATAPATH COMMANDS
+  slx_seq_decode #(
+      .W(W)
+  ) u_decode (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .state_i             (state_q),
+      .pass_i              (pass_q),
+      .pc_i                (pc_q),
+      .is_inv_i            (is_inv),
+      .ct_i                (ct),
+      .swap_i              (swap),
+      .power_i             (power),
+      .substitute_i        (substitute_q),
+      .stream_i            (stream_q),
+      .sweep_full_i        (sweep_full_q),
+      .ct_last_i           (ct_last_q),
+      .bubble_i            (bubble),
+      .sign_r_i            (sign_r_q),
+      .sign_c_i            (sign_c_q),
+      .invertible_i        (invertible_q),
+      .unit_modulus_i      (unit_modulus),
+      .source_i            (source_q),
+      .zeroize_end_i       (zeroize_end_o),
+      .word_valid_i        (word_valid_i),
+      .word_a_i            (word_a_i),
+      .word_b_i            (word_b_i),
+      .cmd_o               (cmd_o),
+      .const_cmd_o         (const_cmd_o),
+      .const_word_a_o      (const_word_a_o),
+      .const_word_b_o      (const_word_b_o),
+      .cpa_clear_o         (cpa_clear_o),
+      .cpa_fill_o          (cpa_fill_o),
+      .cpa_full_i          (cpa_full_i),
+      .cpa_start_o         (cpa_start_o),
+      .cpa_pass_o          (cpa_pass_o),
+      .cpa_negate_o        (cpa_negate_o),
+      .cpa_bit_shift_o     (cpa_bit_shift_o),
+      .cpa_zero_data_o     (cpa_zero_data_o),
+      .cpa_field_o         (cpa_field_o),
+      .cpa_write_o         (cpa_write_o),
+      .cpa_push_o          (cpa_push_o),
+      .cpa_push_lane_b_o   (cpa_push_lane_b_o),
+      .cpa_buffer_zero_o   (cpa_buffer_zero_o),
+      .cpa_minus_a_o       (cpa_minus_a_o),
+      .cpa_double_b_o      (cpa_double_b_o),
+      .cpa_modulus_a_o     (cpa_modulus_a_o),
+      .cpa_in_valid_o      (cpa_in_valid_o),
+      .cpa_in_first_o      (cpa_in_first_o),
+      .cpa_in_last_o       (cpa_in_last_o),
+      .cpa_in_zero_o       (cpa_in_zero_o),
+      .cpa_load_a_o        (cpa_load_a_o),
+      .cpa_load_b_o        (cpa_load_b_o),
+      .cpa_done_i          (cpa_done_i),
+      .chk_clear_o         (chk_clear_o),
+      .chk_fold_enable_o   (chk_fold_enable_o),
+      .chk_fold_target_o   (chk_fold_target_o),
+      .chk_start_exponent_o(chk_start_exponent_o),
+      .chk_check_start_o   (chk_check_start_o),
+      .chk_sign_o          (chk_sign_o),
+      .chk_port_clear_o    (chk_port_clear_o),
+      .chk_port_expect_o   (chk_port_expect_o),
+      .chk_port_required_o (chk_port_required_o),
+      .chk_power_residue_o (chk_power_residue_o)
+  );
   // ASSERTIONS
   `SLX_ASSERT_HANDSHAKE(ResultHandshake, res_done_valid_o, res_done_ready_i, res_done_o, clk_i,
                         rst_ni)
@@ -831,8 +664,7 @@ module slx_seq
 
   assign state_cleared = job_q.power == '0 && !job_q.swap && job_q.bitlen_a == '0 &&
       job_q.bitlen_b == '0 && !sign_r_q && !invertible_q && !sign_c_q && source_q == '0 &&
-      k_q == '0 && count1_q == '0 && iter1_q == '0 && !zero1_q && result_q.iterations == '0 &&
-      power_residue_q == '0;
+      k_q == '0 && count1_q == '0 && iter1_q == '0 && !zero1_q && result_q.iterations == '0;
 
   `SLX_ASSERT(Zeroized, zeroize_end_o |=> state_cleared, clk_i, rst_ni)
 
