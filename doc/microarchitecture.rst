@@ -121,6 +121,27 @@ The busy flag of a core is a decode of the ``slx_seq`` state and arrives
 late, so ``slx_regs`` registers it before the 32-bit busy counter. The
 counter therefore runs one cycle behind the core.
 
+``slx_regs`` is built from three units and a package:
+
+- ``slx_regs_pkg`` holds the register map and its address decode, which
+  the write and read paths share.
+- ``slx_regs_ctx`` holds the context registers, the doorbell, completion-head
+  and context-control checks with the registered pointer check, and the
+  abort and bad-pointer pulses. It also selects the configuration and status
+  of the context that a read addresses.
+- ``slx_regs_dbg`` holds the debug selection registers, the halt and step
+  bits of each core, the view of the selected core and the halts that
+  ``slx_ring`` sees.
+- The top level keeps the AXI4-Lite channels, the global registers, the
+  counters and the read multiplexer.
+
+The split changed no behaviour. Yosys proved the split ``slx_regs``
+equivalent to the single module it replaced (flattened, ``equiv_make``,
+``equiv_simple -seq 2``, ``equiv_induct``, ``equiv_status -assert``) at
+W = 128 with one core and eight contexts, the ``make pnr`` parameters, and
+again at W = 256 with two cores and eight contexts. The proof is not part
+of any make target.
+
 slx_ring
 ~~~~~~~~
 

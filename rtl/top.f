@@ -1,6 +1,9 @@
 -f rtl/common.f
 -f rtl/core.f
 rtl/pkg/slx_cpl_pkg.sv
+rtl/pkg/slx_regs_pkg.sv
+rtl/top/slx_regs_ctx.sv
+rtl/top/slx_regs_dbg.sv
 rtl/top/slx_regs.sv
 rtl/top/slx_ring_check.sv
 rtl/top/slx_ring_fetched.sv

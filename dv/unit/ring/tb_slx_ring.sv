@@ -747,7 +747,7 @@ module tb_slx_ring
               ));
       end
 
-      if (u_regs.halt_early[0]) begin
+      if (u_regs.u_dbg.halt_early[0]) begin
         if (secret_offer[0] && !core_secret[0]) late_offers++;
         if (u_ring.pop_to_disp && u_ring.fetched_disp_job.secret) late_picks++;
       end
