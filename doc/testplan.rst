@@ -273,15 +273,40 @@ Three tests check orderings of the interface specification at the ports:
   against the start state of the reduction algorithm note, words above the
   value included.
 
-The debug window reads a core only while it is halted in ITER, so the
-registers of an idle core cannot be read after a secret job, and the check
-of a, b, u, y, m, n, delta and the count for zero is not made. We read
-instead the next public job, halted before its first update, whose state
-must equal its start state exactly. With one core that job always runs on
-the core of the secret job. With two cores the
-dispatch places it on the other core in every round, so the two-core runs
-read the secret job's core only through the refused data reads. ``zeroize``
-runs at W = 64 and 256.
+``Z_core`` ends in the cycle before the core offers the secret job's result,
+so in the first cycle of every secret result offer the testbench reads the
+core's registers by hierarchy and fails on any nonzero bit. The paths below
+``slx_core`` are listed once in ``dv/top/slx_tb_zero.svh``:
+
+- ``slx_red``: both carry-save vectors of a, b, u, y, m and n, the zero
+  flags, a0, b0, 3*a0 and 3*b0;
+- ``slx_ctl``: delta and its parity, the k*b0 and -v*b0 tables and the three
+  zero flags;
+- ``slx_seq``: both copies of the update count, the iteration count and the
+  zero flag;
+- ``slx_cpa``: every register of both lanes, the output and funnel
+  registers, the sign, unit and top-bit flags and every word buffer entry;
+- ``slx_chk``: the residues, the port residues and written bits, the
+  rotated g, the product, coefficient and modulus terms, the resolver, the
+  fold exponent and the sign.
+
+Each round must see exactly one such offer, from the core of the secret job,
+except the job aborted while staged, which is cancelled before a core takes
+it and must see none. The kinds read are fast XGCD of a random pair and of
+two even operands, constant-time XGCD and INV, a fast INV that is not
+invertible, a constant-time zero operand (substituted), a key error and an
+abort in the core. The same registers are
+asserted zero by the ``Zeroized`` assertions of the core units and of
+``slx_core`` in every simulation, apart from the two update-aligned zero
+flags of ``slx_ctl``. ``zeroize`` runs at W = 64 and 256 with one and two
+cores. The watch is placed in every core of the build, but the dispatch puts
+each secret job of this test on core 0, so the other cores are not read.
+
+The debug window reads a core only while it is halted in ITER, so it does
+not show an idle core after a secret job. We also read the next public job,
+halted before its first update, whose state must equal its start state
+exactly. With one core that job always runs on the core of the secret job.
+With two cores the dispatch places it on the other core in every round.
 
 ``dv/top/tests.list`` holds one run per line as the test name, the build
 width and, for ``reorder``, the least number of cores. Every line runs with

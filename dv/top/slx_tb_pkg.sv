@@ -91,6 +91,14 @@ package slx_tb_pkg;
   bit [CoresMax*ZeroResultBanks-1:0] slx_tb_zero_result_moved;
   bit [CoresMax*ZeroResultBanks-1:0] slx_tb_zero_result_touched;
 
+  // CORE CLEAR WATCH
+  // While armed, the testbench module reads the registers of a core in the
+  // first cycle of every secret result that the core offers.
+  bit slx_tb_clear_watch;
+  int unsigned slx_tb_clear_count[CoresMax];  // secret results read
+  int unsigned slx_tb_clear_dirty[CoresMax];  // nonzero registers among them
+  int unsigned slx_tb_clear_registers;  // registers of one read
+
   // COVERAGE EVENTS
   // The classes queue what they see, and the covergroups of the top module
   // sample the queue once a cycle.

@@ -78,3 +78,139 @@
       slx_tb_zero_done = 1'b1;
     end
   end
+
+  // CORE CLEAR WATCH
+  // Z_core ends in the cycle before a core offers the result of a secret job,
+  // so every register below must read zero in the first cycle of that offer.
+  // Each register is named once, by its path below slx_core.
+`define SLX_TB_CLEARED(path) \
+  begin \
+    read++; \
+    if (`SLX_TB_CORE(core).path != '0) begin \
+      dirty++; \
+      slx_tb_error($sformatf( \
+          "core %0d: %s reads %0h at the end of its zeroization", core, `"path`", `SLX_TB_CORE(core).path)); \
+    end \
+  end
+`define SLX_TB_CLEARED_LANE(lane) \
+  `SLX_TB_CLEARED(u_cpa.lane.saved_q) \
+  `SLX_TB_CLEARED(u_cpa.lane.pair_sum_q) \
+  `SLX_TB_CLEARED(u_cpa.lane.pair_carry_q) \
+  `SLX_TB_CLEARED(u_cpa.lane.cin0_q) \
+  `SLX_TB_CLEARED(u_cpa.lane.low0_q) \
+  `SLX_TB_CLEARED(u_cpa.lane.low1_q) \
+  `SLX_TB_CLEARED(u_cpa.lane.high0_q) \
+  `SLX_TB_CLEARED(u_cpa.lane.high1_q) \
+  `SLX_TB_CLEARED(u_cpa.lane.cin1_q) \
+  `SLX_TB_CLEARED(u_cpa.lane.carry_q) \
+  `SLX_TB_CLEARED(u_cpa.lane.word_q)
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_clear_core
+    bit offered;  // the offer of the previous cycle is still open
+
+    always @(negedge clk) begin
+      if (slx_tb_clear_watch && !offered && u_top.res_done_valid[core] === 1'b1 &&
+          u_top.res_done[core].job.secret === 1'b1) begin
+        automatic int unsigned read = 0;
+        automatic int unsigned dirty = 0;
+
+        // a, b, u, y, m and n
+        `SLX_TB_CLEARED(u_red.ab_sum_q[0])
+        `SLX_TB_CLEARED(u_red.ab_carry_q[0])
+        `SLX_TB_CLEARED(u_red.ab_sum_q[1])
+        `SLX_TB_CLEARED(u_red.ab_carry_q[1])
+        `SLX_TB_CLEARED(u_red.gen_bezout[0].u_var.sum_q)
+        `SLX_TB_CLEARED(u_red.gen_bezout[0].u_var.carry_q)
+        `SLX_TB_CLEARED(u_red.gen_bezout[1].u_var.sum_q)
+        `SLX_TB_CLEARED(u_red.gen_bezout[1].u_var.carry_q)
+        `SLX_TB_CLEARED(u_red.gen_bezout[2].u_var.sum_q)
+        `SLX_TB_CLEARED(u_red.gen_bezout[2].u_var.carry_q)
+        `SLX_TB_CLEARED(u_red.gen_bezout[3].u_var.sum_q)
+        `SLX_TB_CLEARED(u_red.gen_bezout[3].u_var.carry_q)
+        `SLX_TB_CLEARED(u_red.zero_q)
+
+        // constants
+        `SLX_TB_CLEARED(u_red.a0_q)
+        `SLX_TB_CLEARED(u_red.b0_q)
+        `SLX_TB_CLEARED(u_red.a3_q)
+        `SLX_TB_CLEARED(u_red.b3_q)
+        `SLX_TB_CLEARED(u_ctl.kb0_q)
+        `SLX_TB_CLEARED(u_ctl.neg_vb0_q)
+
+        // delta, counters and zero flags
+        `SLX_TB_CLEARED(u_ctl.delta_q)
+        `SLX_TB_CLEARED(u_ctl.delta_parity_q)
+        `SLX_TB_CLEARED(u_ctl.zero_seen_q)
+        `SLX_TB_CLEARED(u_ctl.zero_before_q)
+        `SLX_TB_CLEARED(u_ctl.zero_lagged_q)
+        `SLX_TB_CLEARED(u_seq.count1_q)
+        `SLX_TB_CLEARED(u_seq.count2_q)
+        `SLX_TB_CLEARED(u_seq.iter1_q)
+        `SLX_TB_CLEARED(u_seq.iter2_q)
+        `SLX_TB_CLEARED(u_seq.zero1_q)
+        `SLX_TB_CLEARED(u_seq.zero2_q)
+
+        // CPA lanes, output registers and word buffer
+        `SLX_TB_CLEARED_LANE(u_lane_a)
+        `SLX_TB_CLEARED_LANE(u_lane_b)
+        `SLX_TB_CLEARED(u_cpa.previous_a_q)
+        `SLX_TB_CLEARED(u_cpa.previous_b_q)
+        `SLX_TB_CLEARED(u_cpa.out_a_q)
+        `SLX_TB_CLEARED(u_cpa.out_b_q)
+        `SLX_TB_CLEARED(u_cpa.sign_a_q)
+        `SLX_TB_CLEARED(u_cpa.sign_b_q)
+        `SLX_TB_CLEARED(u_cpa.unit_one_q)
+        `SLX_TB_CLEARED(u_cpa.unit_minus_q)
+        `SLX_TB_CLEARED(u_cpa.load_top_a_q)
+        `SLX_TB_CLEARED(u_cpa.load_top_b_q)
+        `SLX_TB_CLEARED(u_cpa.modulus_top_q)
+        foreach (`SLX_TB_CORE(core).u_cpa.u_buffer.storage_q[entry]) begin
+          read++;
+          if (`SLX_TB_CORE(core).u_cpa.u_buffer.storage_q[entry] != '0) begin
+            dirty++;
+            slx_tb_error($sformatf(
+                         "core %0d: u_cpa.u_buffer.storage_q[%0d] reads %0h at the end of its zeroization",
+                         core,
+                         entry,
+                         `SLX_TB_CORE(core).u_cpa.u_buffer.storage_q[entry]
+                         ));
+          end
+        end
+
+        // checker residues
+        `SLX_TB_CLEARED(u_chk.res_sum_q)
+        `SLX_TB_CLEARED(u_chk.res_carry_q)
+        `SLX_TB_CLEARED(u_chk.port_sum_q)
+        `SLX_TB_CLEARED(u_chk.port_carry_q)
+        `SLX_TB_CLEARED(u_chk.written_q)
+        `SLX_TB_CLEARED(u_chk.g_sum_q)
+        `SLX_TB_CLEARED(u_chk.g_carry_q)
+        `SLX_TB_CLEARED(u_chk.binary_q)
+        `SLX_TB_CLEARED(u_chk.digits_u_q)
+        `SLX_TB_CLEARED(u_chk.digits_m_q)
+        `SLX_TB_CLEARED(u_chk.times_a0_q)
+        `SLX_TB_CLEARED(u_chk.times_b0_q)
+        `SLX_TB_CLEARED(u_chk.product_sum_q)
+        `SLX_TB_CLEARED(u_chk.product_carry_q)
+        `SLX_TB_CLEARED(u_chk.coef_sum_q)
+        `SLX_TB_CLEARED(u_chk.coef_carry_q)
+        `SLX_TB_CLEARED(u_chk.mod_sum_q)
+        `SLX_TB_CLEARED(u_chk.mod_carry_q)
+        `SLX_TB_CLEARED(u_chk.low0_q)
+        `SLX_TB_CLEARED(u_chk.low1_q)
+        `SLX_TB_CLEARED(u_chk.high0_q)
+        `SLX_TB_CLEARED(u_chk.high1_q)
+        `SLX_TB_CLEARED(u_chk.resolved_q)
+        `SLX_TB_CLEARED(u_chk.exponent_q)
+        `SLX_TB_CLEARED(u_chk.sign_q)
+
+        slx_tb_clear_count[core]++;
+        slx_tb_clear_dirty[core] += dirty;
+        slx_tb_clear_registers = read;
+      end
+      offered = u_top.res_done_valid[core] === 1'b1 && u_top.res_done_ready[core] !== 1'b1;
+    end
+  end
+
+`undef SLX_TB_CLEARED
+`undef SLX_TB_CLEARED_LANE

@@ -5,3 +5,6 @@
 
 `define SLX_TB_RESULT_BANK(core, slot, bank) \
   u_top.u_cpl.u_slots.gen_ram[core].gen_slot[slot].gen_bank[bank].u_bank.storage_q
+
+// Core whose registers the zeroize test reads, relative to tb_slx_top
+`define SLX_TB_CORE(core) u_top.g_core[core].u_core

@@ -122,6 +122,28 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
     return count;
   endfunction
 
+  // CORE REGISTERS
+  // The clear watch reads every secret result that a core offers. A job that
+  // reaches its core is read exactly once there, and a job aborted while
+  // staged is cancelled before any core takes it.
+  task check_clears(int secret_core, zero_end_e ending, int unsigned counts[CoresMax], int unsigned dirty[CoresMax],
+                    string where);
+    for (int unsigned core = 0; core < env.num_cores; core++) begin
+      int unsigned seen = slx_tb_clear_count[core] - counts[core];
+      int unsigned expected = (int'(core) == secret_core && ending != ZERO_ABORT_STAGED) ? 1 : 0;
+      if (seen != expected)
+        slx_tb_error($sformatf("%s: core %0d offered %0d secret results, expected %0d", where, core, seen, expected));
+      else if (seen != 0)
+        slx_tb_note($sformatf(
+                    "%s: core %0d zeroized, %0d registers read, %0d nonzero",
+                    where,
+                    core,
+                    slx_tb_clear_registers,
+                    slx_tb_clear_dirty[core] - dirty[core]
+                    ));
+    end
+  endtask
+
   // ONE SECRET JOB
   // A job aborted in its staging slot may post its record before the slot is
   // cleared, so its staging banks are checked when debug is permitted again.
@@ -133,6 +155,8 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
     int probe_core;
     int resp;
     longint unsigned start;
+    int unsigned clears[CoresMax] = slx_tb_clear_count;
+    int unsigned dirty[CoresMax] = slx_tb_clear_dirty;
 
     // public job halted on another core
     if (env.num_cores > 1) begin
@@ -199,6 +223,7 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
     env.wait_all(100000);
     if (ending == ZERO_ABORT_CORE && plan.job.seen_status != ST_ABORTED)
       slx_tb_error($sformatf("%s: the job ended with status %0h before the abort", where, plan.job.seen_status));
+    check_clears(secret_core, ending, clears, dirty, where);
 
     // a public job halted right after the secret one, on the same core where the dispatch allows it
     probe = plain("probe");
@@ -224,6 +249,7 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
     mem.set_latency(10, 30);
     key.set_latency(150, 250);
     ctl.debug_en = 1'b1;
+    slx_tb_clear_watch = 1'b1;
     wait_ready();
     env.setup(0);
     env.setup(1);
@@ -252,6 +278,7 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
     slx_tb_note(
         $sformatf(
         "zeroize: %0d of %0d next public jobs ran on the core of the secret job", probes_on_secret_core, SECRET_JOBS));
+    slx_tb_clear_watch = 1'b0;
     ctl.debug_en = 1'b0;
     env.finish();
     key.finish();

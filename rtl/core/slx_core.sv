@@ -360,4 +360,19 @@ module slx_core
   `SLX_ASSERT_KNOWN(WriteValidKnown, res_wr_valid_o, clk_i, rst_ni)
   `SLX_ASSERT(TakeNeedsValid, !job_take_o || job_valid_i, clk_i, rst_ni)
 
+  // ZEROIZATION
+  // Each unit lists its own cleared registers. The summary takes those lists
+  // and the sequencer's iteration counters through the hierarchy, so it is
+  // left out wherever the concurrent assertions are, synthesis included.
+`ifndef SLX_CONCURRENT_OFF
+  logic units_cleared;
+
+  assign units_cleared = u_red.state_cleared && u_ctl.state_cleared && u_cpa.state_cleared &&
+      u_cpa.u_lane_a.state_cleared && u_cpa.u_lane_b.state_cleared && u_chk.state_cleared &&
+      u_seq.count1_q == '0 && u_seq.count2_q == '0 && u_seq.iter1_q == '0 &&
+      u_seq.iter2_q == '0 && !u_seq.zero1_q && !u_seq.zero2_q;
+
+  `SLX_ASSERT(Zeroized, zeroize_end |=> units_cleared, clk_i, rst_ni)
+`endif
+
 endmodule
