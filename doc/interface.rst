@@ -156,7 +156,8 @@ Any other status, fast     1                      Zero
 Any other status, ct       ``k*F/8``              Zero
 =========================  =====================  ==============================
 
-``k`` is 3 for XGCD and 1 for INV.
+``k`` is 3 for XGCD and 1 for INV. A job token upset at handoff is the one
+exception, with a one-word packet (see the outcome of each bad input).
 
 Errors, timeout and abort
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -634,7 +635,7 @@ Code    Name            Meaning
 0x21    READ_ERROR      SLVERR or DECERR on an operand read
 0x22    WRITE_ERROR     SLVERR or DECERR on a result write
 0x30    ABORTED         The context was aborted before the job finished
-0x31    FAULT           The checker failed twice
+0x31    FAULT           The checker failed twice, or an upset was caught
 0x32    KEY_ERROR       Key port error, framing error or timeout
 ======  ==============  ===================================================
 
@@ -668,6 +669,7 @@ Record write error             none                Context enters ERROR, error i
 Bad doorbell or CQ head        none                SLVERR, context enters ERROR
 Abort                          ABORTED             See below
 Checker mismatch twice         FAULT               No result written
+Job token upset at handoff     FAULT               No result written, see below
 Key stream error or timeout    KEY_ERROR           No result written
 =============================  ==================  ======================================
 
@@ -676,6 +678,21 @@ values, and its iteration count is zero. ZERO_OPERAND, RANGE_ERROR and
 NOT_INVERTIBLE of a secret job appear only on ``key_out_status_o``, and its
 record then reads DONE. Descriptor-level statuses, KEY_ERROR, ABORTED and
 FAULT appear in the record as for any job.
+
+A job whose token fails its parity check where the completion unit takes
+the result from the core ends as FAULT, whatever status the core gave it,
+ABORTED included. Its record goes to the job's own completion slot, in order
+with the other records of its context, and carries:
+
+- status FAULT, an iteration count of zero and the rerun flag of the core;
+- the secret flag and the interrupt request of the descriptor;
+- the tag and index as the completion unit took them. An upset in those
+  fields leaves one bit of them different from the descriptor, so software
+  should identify the record by its slot.
+
+No result is written. A secret job with a key ID sends a status-only packet
+of one word with status FAULT, also in constant-time mode, because the
+packet length is taken from the token that failed the check.
 
 Fetch and dispatch
 ------------------

@@ -658,10 +658,9 @@ Weaknesses and open points
 - The control checks of ``slx_ctl`` rerun a job for every upset of the op
   register or delta during its run, also for one that would have left the
   result unchanged.
-- When the held token check fires in SQ_RESULT, the offered result changes
-  while ``res_done_valid_o`` is high, so the handshake assertions of
-  ``slx_seq``, ``slx_core`` and ``slx_cpl`` fail under that upset. The
-  campaign runs without assertions.
+- The token check of ``slx_cpl`` covers the job token of a result. An upset
+  of the status, flags or iteration count of a result while it is offered is
+  not reported.
 - An aborted secret job is handed over ``Z_core`` cycles after the core
   stops it (up to 8 + 66 cycles at W = 2,048), because the zeroization comes
   first.

@@ -440,7 +440,8 @@ slx_cpl
    input  logic            [15:0]      coal_timeout_i
 
 ``slx_cpl`` is split into four parts. ``slx_cpl_slots`` holds the result
-slots, their RAM and the clearing of secret slots. ``slx_cpl_key`` sends
+slots, their RAM, the clearing of secret slots and the token check of each
+core (``slx_cpl_token``). ``slx_cpl_key`` sends
 secret results to ``slx_key`` as packets. ``slx_cpl_writer`` issues result
 and record writes to the DMA and streams their data. The top level merges
 finished jobs into ``slx_cpl_reorder``, counts posted records and feeds
@@ -474,6 +475,30 @@ without a memory write. Each slot has its own pair of banks, so the core can
 fill the other slot during the clearing. The packet length and data follow
 the key port rules of the interface specification, and the data is forced
 to zero when the core left no result fields (``write_data`` clear).
+
+Every result carries the even parity of its job token and a second copy of
+the routing fields (``slx_route_t``: context, sequence number, interrupt
+flag, secret flag and key ID). The core takes both from the staged job as it
+takes the job, independently of the token copy that it offers later.
+``slx_cpl_token``
+checks the offered token against its parity where ``slx_cpl_slots`` takes the
+result.
+
+- The parity is reduced from the port into a single flop, and the route is
+  registered beside it. Neither enters the ready, the slot state or the
+  entry in the cycle of the take.
+- In the next cycle the new entry (slot or bypass) is held back from every
+  exit if the check failed. The entry is rewritten as FAULT with no write, a
+  one-word status packet and zero iterations, and it takes the context,
+  sequence number and flags of the route. The secret flag, the pending key
+  packet and the aborting flag of the slot are reloaded from the route.
+- A result whose check passed is offered in the next cycle as before, so
+  the check costs no cycle.
+
+A single upset can hit the token or the route, but not both, so a failed
+check always has a good route and the record still goes out exactly once, in
+order, to its own context. An upset of the route alone is never read. The
+tag and index of such a record are those of the token as it was taken.
 
 A stalled result stream must not hold up the records of an aborting
 context, so two paths avoid the packet engine's queue:
@@ -521,8 +546,8 @@ following:
   bypass register are free. Its status is registered, and from the second
   cycle on it picks the bypass (ABORTED) or the slot (any other status), so
   an ABORTED result waits at most one cycle for a slot that it does not
-  need. The route also follows the registered status, because the token
-  check of the core can turn an offered result into FAULT.
+  need. The route follows the registered status, which is the offered one,
+  because the core never changes a result while it offers it.
 
 slx_key
 ~~~~~~~
@@ -624,7 +649,9 @@ at POST. A constant-time run ends when its count reaches the bound or passes
 it, and POST fails a run whose count is not the bound plus the zero lag. The
 watchdog covers both modes. A parity bit over the job token is taken when the
 job is taken, and a parity error or a mismatch between the held token and the
-result token ends the job as FAULT with no write.
+result token ends the job as FAULT with no write. The parity of the token
+copied into the result and a copy of its routing fields are also taken from
+the stage with the job, and travel with the result to ``slx_cpl``.
 
 ``slx_ctl`` checks its own control state, because an upset of the op in
 flight or of delta can leave a valid but different Bezout pair that the
@@ -643,11 +670,10 @@ register and feeds nothing but the post check, so the checks stay off the
 select path. An upset in the cycle of the post check is not seen, but by then
 op and delta no longer reach the state.
 
-The parity of the job token is also kept beside the result. While the result
-is offered in SQ_RESULT its token is compared with that bit, and a mismatch
-changes the offered status to FAULT with no write in the next cycle. Note that
-the offered payload then changes while ``res_done_valid_o`` is high. An upset
-in the cycle of the transfer itself is not reported.
+The core does not check the token once the result is offered in SQ_RESULT,
+and the offered result never changes before it is taken. An upset of the
+token while it is offered, the cycle of the transfer included, is caught by
+the token check of ``slx_cpl``.
 
 Residue checker
 ~~~~~~~~~~~~~~~

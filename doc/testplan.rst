@@ -462,6 +462,17 @@ staging as ABORTED, most of them with a granted key request. Each of those
 must get exactly one status-only packet with its ID, and a job without a
 granted request must get none.
 
+In ``unit_cpl`` one core result in 25 arrives with one bit of its token
+flipped (in the context, sequence number, secret flag, key ID or any other
+bit), while its parity and route stay those of the job. The testbench
+expects from the interface specification a FAULT record in the job's own
+slot, with no result write, zero iterations and the tag and index as
+offered, and a one-word FAULT packet for a secret job. The run must see
+more than 20 such jobs, more than 5 of them upset in the context or
+sequence number, and at least one secret job. In every test with
+assertions on, the core asserts that the token it offers matches its parity
+and route (``TokenCoversResult``).
+
 ``unit_ring`` runs ``slx_regs`` and ``slx_ring`` together against a memory
 model and a stand-in for the stages, cores and ``slx_cpl``. Two of its cases
 cover races at the register port:

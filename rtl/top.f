@@ -16,6 +16,7 @@ rtl/top/slx_stage_store.sv
 rtl/top/slx_stage.sv
 rtl/top/slx_cpl_irq.sv
 rtl/top/slx_cpl_reorder.sv
+rtl/top/slx_cpl_token.sv
 rtl/top/slx_cpl_slots.sv
 rtl/top/slx_cpl_key.sv
 rtl/top/slx_cpl_writer.sv

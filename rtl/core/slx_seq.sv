@@ -121,8 +121,7 @@ module slx_seq
   logic [CountBits-1:0] ct_count_q;
   logic ct_last_q;  // the next ITER cycle is the last of a constant-time run
   logic job_parity_q;  // even parity of job_q, taken with the job
-  logic token_parity_q;  // even parity of the job token, kept through SQ_RESULT
-  logic job_error, token_error, count_error, held_token_error;
+  logic job_error, token_error, count_error;
   logic aborting;
 
   assign is_inv = job_q.job.opcode == OP_INV;
@@ -165,10 +164,10 @@ module slx_seq
   // JOB PARITY
   // A single upset of the held job or of the token copied into the result
   // turns the result into a fault without a write. The result copy is
-  // checked against the job copy, which the parity bit covers.
+  // checked against the job copy, which the parity bit covers. Once the
+  // result is offered, slx_cpl checks the token against its own parity.
   assign job_error = ^{job_q, job_parity_q};
   assign token_error = ^{result_q.job, job_q.job};
-  assign held_token_error = ^{result_q.job, token_parity_q};
   assign count_error = (state_q == SQ_PASS || state_q == SQ_FINISH) &&
       result_q.iterations != ((substitute_q || job_q.job.secret) ? '0 : iter2_q);
 
@@ -203,8 +202,14 @@ module slx_seq
         if (sweep_full_q) state_d = SQ_IDLE;
       end
 
+      // The token parity and route are taken from the stage, apart from
+      // job_q, so that an upset of job_q before dispatch is still placed.
       SQ_IDLE: begin
-        if (job_valid_i) state_d = SQ_DISPATCH;
+        if (job_valid_i) begin
+          result_d.job_parity = ^job_i.job;
+          result_d.route = slx_route(job_i.job);
+          state_d = SQ_DISPATCH;
+        end
       end
 
       // A job that runs holds ST_FAULT until SQ_FINISH sets its status, so
@@ -212,6 +217,8 @@ module slx_seq
       SQ_DISPATCH: begin
         result_d = '0;
         result_d.job = job_q.job;
+        result_d.job_parity = result_q.job_parity;
+        result_d.route = result_q.route;
         result_d.status = job_q.op_status;
         rerun_d = 1'b0;
         substitute_d = 1'b0;
@@ -403,14 +410,11 @@ module slx_seq
     endcase
     if (state_d == SQ_ZERO && state_q != SQ_ZERO) pc_d = '0;
 
-    // The result count is compared with the second copy. While the result
-    // is offered, its token is checked against the parity kept with it
-    // instead, and a mismatch changes the offered status to FAULT a cycle
-    // late. An upset in the cycle of the transfer itself is not caught.
+    // The result count is compared with the second copy. The offered result
+    // is left unchanged, because slx_cpl checks its token where it takes it.
     if ((state_q == SQ_DISPATCH && job_error) || count_error ||
         (state_q != SQ_SWEEP && state_q != SQ_IDLE && state_q != SQ_DISPATCH &&
-         state_q != SQ_RESULT && (job_error || token_error)) ||
-        (state_q == SQ_RESULT && held_token_error)) begin
+         state_q != SQ_RESULT && (job_error || token_error))) begin
       result_d.status = ST_FAULT;
       result_d.write_data = 1'b0;
     end
@@ -527,7 +531,6 @@ module slx_seq
       ct_count_q <= '0;
       ct_last_q <= 1'b0;
       job_parity_q <= 1'b0;
-      token_parity_q <= 1'b0;
     end else begin
       ct_last_q <= count1_d >= ct_count_q;
       state_q <= state_d;
@@ -555,7 +558,6 @@ module slx_seq
       if (state_q == SQ_IDLE && job_valid_i) begin
         job_q <= job_i;
         job_parity_q <= ^job_i;
-        token_parity_q <= ^job_i.job;
         ct_count_q <= CountBits'(slx_ct_iterations(32'(job_i.job.width)));
       end
       if (zeroize_end_o) begin
@@ -674,6 +676,13 @@ module slx_seq
       state_q == SQ_RESULT;
 
   `SLX_ASSERT(SecretZeroizedFirst, zeroized_first, clk_i, rst_ni)
+
+  logic parity_ok, route_ok;
+
+  assign parity_ok = !(^{res_done_o.job, res_done_o.job_parity});
+  assign route_ok  = res_done_o.route == slx_route(res_done_o.job);
+
+  `SLX_ASSERT(TokenCoversResult, !res_done_valid_o || (parity_ok && route_ok), clk_i, rst_ni)
 
   `SLX_ASSERT(ReleaseWithResult, !release_o || (res_done_valid_o && res_done_ready_i), clk_i,
               rst_ni)

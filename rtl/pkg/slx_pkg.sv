@@ -96,9 +96,38 @@ package slx_pkg;
     slx_status_e op_status;  // ST_DONE, ST_ZERO_OPERAND, ST_RANGE_ERROR, ST_READ_ERROR, ST_KEY_ERROR
   } slx_staged_t;
 
+  // RESULT ROUTE, the token fields that place a record and a key packet
+  typedef struct packed {
+    logic [CtxBits-1:0] ctx;
+    logic [IndexBits-1:0] seq;
+    logic irq;
+    logic secret;
+    logic key_valid;
+    logic [KeyIdBits-1:0] key_id;
+  } slx_route_t;
+
+  // Only the routing fields are copied, so the rest of the token is unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic slx_route_t slx_route(input slx_job_t job);
+    slx_route_t route;
+    route.ctx = job.ctx;
+    route.seq = job.seq;
+    route.irq = job.irq;
+    route.secret = job.secret;
+    route.key_valid = job.key_valid;
+    route.key_id = job.key_id;
+    return route;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // CORE RESULT, handed from the core to slx_cpl
+  // The parity and the route are taken from the staged job, apart from the
+  // token copy, so slx_cpl can still place the record of a token hit by an
+  // upset.
   typedef struct packed {
     slx_job_t job;
+    logic job_parity;  // even parity of job
+    slx_route_t route;
     slx_status_e status;
     logic rerun;
     logic write_data;  // result words are in the slot and go to memory or the key port

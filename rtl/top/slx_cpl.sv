@@ -476,7 +476,7 @@ module slx_cpl #(
   logic track_error_q;
   logic [CtxBits-1:0] nowrite_ctx;
   logic [NUM_CORES-1:0] done_take;
-  slot_info_t [NUM_CORES-1:0] done_info;
+  slx_route_t [NUM_CORES-1:0] done_route;  // where the record goes, also after a token fault
   logic record_issue;
   // Only the context and sequence number of the posted record are tracked.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -484,9 +484,11 @@ module slx_cpl #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign done_take = u_slots.accept;
-  assign done_info = u_slots.done_info;
+  for (genvar k = 0; k < NUM_CORES; k++) begin : gen_done_route
+    assign done_route[k] = res_done_i[k].route;
+  end
   assign record_issue = u_writer.wr_take && u_writer.issue_q.route.is_record;
-  assign issue_entry = u_writer.issue_q.entry;
+  assign issue_entry  = u_writer.issue_q.entry;
   logic [IndexBits-1:0] nowrite_seq;
 
   assign nowrite_ctx = post_entry[nowrite_core].ctx;
@@ -509,17 +511,13 @@ module slx_cpl #(
       for (int unsigned k = 0; k < NUM_CORES; k++) begin
         if (done_take[k]) begin
           if (track_q[ctx_index(
-                  done_info[k].entry.ctx
+                  done_route[k].ctx
               )][track_index(
-                  done_info[k].entry.seq
+                  done_route[k].seq
               )] != TRACK_IDLE) begin
             track_error_q <= 1'b1;
           end
-          track_q[ctx_index(
-              done_info[k].entry.ctx
-          )][track_index(
-              done_info[k].entry.seq
-          )] <= TRACK_ACCEPTED;
+          track_q[ctx_index(done_route[k].ctx)][track_index(done_route[k].seq)] <= TRACK_ACCEPTED;
         end
       end
       if (err_take) begin

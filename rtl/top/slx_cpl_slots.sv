@@ -110,6 +110,27 @@ module slx_cpl_slots #(
     return ok[older] ? older : !older;
   endfunction
 
+  // A token that failed its parity ends its job as FAULT with no write. The
+  // record takes the context, slot and flags of the route, and a secret job
+  // sends a one-word status packet.
+  function automatic slot_info_t token_fault(input slot_info_t info, input slx_route_t route);
+    slot_info_t fault;
+    fault = info;
+    fault.entry.ctx = route.ctx;
+    fault.entry.seq = route.seq;
+    fault.entry.irq = route.irq;
+    fault.entry.record.status = ST_FAULT;
+    fault.entry.record.flag_secret = route.secret;
+    fault.entry.record.iterations = '0;
+    fault.write = 1'b0;
+    fault.key_id_valid = route.key_valid;
+    fault.key_id = route.key_id;
+    fault.key_status = ST_FAULT;
+    fault.key_data = 1'b0;
+    fault.key_words = PacketBits'(1);
+    return fault;
+  endfunction
+
   // SLOT STATE
   // The two slots of a core drain in any order, the older one first, so a
   // slot waiting for the key port never holds up the other. An ABORTED
@@ -139,15 +160,24 @@ module slx_cpl_slots #(
   logic [NUM_CORES-1:0] post_bypass;
   logic [NUM_CORES-1:0] post_early;
 
+  // TOKEN CHECK
+  // The entry taken in the last cycle is held back while the check of its
+  // token is read, and only when that check failed.
+  logic [NUM_CORES-1:0] token_error;
+  slx_route_t [NUM_CORES-1:0] token_route;
+  logic [NUM_CORES-1:0] taken_bypass_q;  // the last take went to the bypass
+  logic [NUM_CORES-1:0] taken_slot_q;  // else into this slot
+  logic [NUM_CORES-1:0][1:0] hold_slot;
+  logic [NUM_CORES-1:0] hold_bypass;
+
   for (genvar c = 0; c < NUM_CORES; c++) begin : gen_slot
     slx_result_t result;
     slx_record_t record;
     logic aborted;
     logic bypass_open;
 
-    // A held result keeps the route of its registered status. The token
-    // check of the core can turn it into FAULT while it is offered, and an
-    // ABORTED result accepted for the bypass must not then enter a full slot.
+    // A held result keeps the route of its registered status, so the ready
+    // and the route agree on a result that was refused in its first cycle.
     assign result = res_done_i[c];
     assign aborted = offered_q[c] ? offered_aborted_q[c] : (result.status == ST_ABORTED);
     assign bypass_open = clear_done_q && !bypass_record_q[c] && !bypass_packet_q[c];
@@ -166,6 +196,21 @@ module slx_cpl_slots #(
     assign accept[c] = res_done_valid_i[c] && res_done_ready_o[c];
     assign done_take[c] = accept[c] && !aborted;
     assign bypass_take[c] = accept[c] && aborted;
+
+    slx_cpl_token u_token (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .take_i      (accept[c]),
+        .job_i       (result.job),
+        .job_parity_i(result.job_parity),
+        .route_i     (result.route),
+        .error_o     (token_error[c]),
+        .route_o     (token_route[c])
+    );
+
+    assign hold_bypass[c]  = token_error[c] && taken_bypass_q[c];
+    assign hold_slot[c][0] = token_error[c] && !taken_bypass_q[c] && !taken_slot_q[c];
+    assign hold_slot[c][1] = token_error[c] && !taken_bypass_q[c] && taken_slot_q[c];
 
     always_comb begin
       record = '0;
@@ -206,14 +251,14 @@ module slx_cpl_slots #(
     for (genvar k = 0; k < 2; k++) begin : gen_offer
       logic full;
 
-      assign full = state_q[c][k] == SLOT_FULL;
+      assign full = state_q[c][k] == SLOT_FULL && !hold_slot[c][k];
       assign write_ok[c][k] = full && info_q[c][k].write;
       assign key_ok[c][k] = full && key_pending_q[c][k];
       assign free_ok[c][k] = full && !info_q[c][k].write && !key_pending_q[c][k];
       // A slot being cleared is left to post normally, so a record is never
       // posted both early and again at the end of the clearing.
       assign early_ok[c][k] = key_pending_q[c][k] && !posted_q[c][k] &&
-                              state_q[c][k] != SLOT_ZERO && aborting_q[c][k];
+                              state_q[c][k] != SLOT_ZERO && aborting_q[c][k] && !hold_slot[c][k];
     end
 
     assign write_valid_o[c] = |write_ok[c];
@@ -223,19 +268,25 @@ module slx_cpl_slots #(
     assign key_slot_o[c] = choose(key_ok[c], older_q[c]);
     assign key_info_o[c] = info_q[c][key_slot_o[c]];
 
-    assign post_bypass[c] = bypass_record_q[c];
+    assign post_bypass[c] = bypass_record_q[c] && !hold_bypass[c];
     assign post_slot[c] = choose(free_ok[c] | early_ok[c], older_q[c]);
     assign post_early[c] = !post_bypass[c] && early_ok[c][post_slot[c]];
-    assign post_valid_o[c] = bypass_record_q[c] || (|free_ok[c]) || (|early_ok[c]);
+    assign post_valid_o[c] = post_bypass[c] || (|free_ok[c]) || (|early_ok[c]);
     assign post_entry_o[c] = post_bypass[c] ? bypass_info_q[c].entry :
                                               info_q[c][post_slot[c]].entry;
 
-    assign packet_valid_o[c] = bypass_packet_q[c];
+    assign packet_valid_o[c] = bypass_packet_q[c] && !hold_bypass[c];
     assign packet_info_o[c] = bypass_info_q[c];
 
+    // A held entry is never taken into in the same cycle, because the fill
+    // pointer has moved on and the bypass is still full.
     always_ff @(posedge clk_i) begin
       if (done_take[c]) info_q[c][fill_q[c]] <= done_info[c];
       if (bypass_take[c]) bypass_info_q[c] <= done_info[c];
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (hold_slot[c][k]) info_q[c][k] <= token_fault(info_q[c][k], token_route[c]);
+      end
+      if (hold_bypass[c]) bypass_info_q[c] <= token_fault(bypass_info_q[c], token_route[c]);
     end
   end
 
@@ -251,6 +302,8 @@ module slx_cpl_slots #(
         for (int unsigned k = 0; k < 2; k++) begin
           if (done_take[c] && fill_q[c] == 1'(k)) begin
             aborting_q[c][k] <= abort_i[ctx_index(res_done_i[c].job.ctx)];
+          end else if (hold_slot[c][k]) begin
+            aborting_q[c][k] <= abort_i[ctx_index(token_route[c].ctx)];
           end else begin
             aborting_q[c][k] <= abort_i[ctx_index(info_q[c][k].entry.ctx)];
           end
@@ -264,10 +317,14 @@ module slx_cpl_slots #(
     if (!rst_ni) begin
       offered_q <= '0;
       offered_aborted_q <= '0;
+      taken_bypass_q <= '0;
+      taken_slot_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_CORES; c++) begin
         offered_q[c] <= res_done_valid_i[c] && !res_done_ready_o[c];
         offered_aborted_q[c] <= res_done_i[c].status == ST_ABORTED;
+        taken_bypass_q[c] <= bypass_take[c];
+        taken_slot_q[c] <= fill_q[c];
       end
     end
   end
@@ -285,6 +342,9 @@ module slx_cpl_slots #(
         end else begin
           if (post_take_i && 32'(post_core_i) == c && post_bypass[c]) bypass_record_q[c] <= 1'b0;
           if (packet_take_i[c]) bypass_packet_q[c] <= 1'b0;
+          if (hold_bypass[c]) begin
+            bypass_packet_q[c] <= token_route[c].secret && token_route[c].key_valid;
+          end
         end
       end
     end
@@ -312,6 +372,7 @@ module slx_cpl_slots #(
         for (int unsigned k = 0; k < 2; k++) begin
           zero_count_q[c][k] <= (state_q[c][k] == SLOT_ZERO) ? zero_count_q[c][k] + 1'b1 : '0;
           if (done_take[c] && fill_q[c] == 1'(k)) key_pending_q[c][k] <= res_done_i[c].job.secret;
+          if (hold_slot[c][k]) key_pending_q[c][k] <= token_route[c].secret;
           if (zero_end[c][k]) key_pending_q[c][k] <= 1'b0;
           if (done_take[c] && fill_q[c] == 1'(k)) begin
             posted_q[c][k] <= 1'b0;
@@ -432,11 +493,16 @@ module slx_cpl_slots #(
     assign offered_aborted = res_done_i[c].status == ST_ABORTED;
     `SLX_ASSERT(AbortedHasNoData, !bypass_take[c] || !res_done_i[c].write_data, clk_i, rst_ni)
     `SLX_ASSERT(OfferedStatusHeld,
-                !offered_q[c] || (res_done_valid_i[c] && (offered_aborted == offered_aborted_q[c] ||
-                                                          res_done_i[c].status == ST_FAULT)),
+                !offered_q[c] || (res_done_valid_i[c] && offered_aborted == offered_aborted_q[c]),
                 clk_i, rst_ni)
     `SLX_ASSERT_HANDSHAKE(ResultDoneStable, res_done_valid_i[c], res_done_ready_o[c], res_done_i[c],
                           clk_i, rst_ni)
+    `SLX_ASSERT(HeldSlotNotRefilled, !(done_take[c] && hold_slot[c][fill_q[c]]), clk_i, rst_ni)
+    `SLX_ASSERT(HeldBypassNotRefilled, !(bypass_take[c] && hold_bypass[c]), clk_i, rst_ni)
+    `SLX_ASSERT(HeldSlotFull, !(|hold_slot[c]) || state_q[c][taken_slot_q[c]] == SLOT_FULL, clk_i,
+                rst_ni)
+    `SLX_ASSERT(TokenFaultNoWrite, |hold_slot[c] |=> !info_q[c][$past(taken_slot_q[c])].write,
+                clk_i, rst_ni)
   end
 
   // An early record needs its context to have been aborting in the cycle

@@ -153,6 +153,9 @@ module tb_slx_cpl;
     logic [IterBits-1:0] iterations;
     logic [63:0] words[3][$];
     bit write_fails;  // an error response is injected in the result area
+    bit upset;  // the token reaches slx_cpl with one bit flipped
+    int unsigned upset_field;  // 0 ctx, 1 seq, 2 secret, 3 key ID, else any bit
+    int unsigned upset_bit;
     bit done;
   } job_info_t;
 
@@ -187,7 +190,29 @@ module tb_slx_cpl;
   endfunction
 
   function automatic bit result_written(input job_info_t j);
-    return j.write_data && !j.job.secret && !j.error_path;
+    return j.write_data && !j.job.secret && !j.error_path && !j.upset;
+  endfunction
+
+  // The token as the stand-in core offers it. The parity and the route on
+  // the port stay those of the job, as the core took them from staging.
+  function automatic slx_job_t sent_token(input job_info_t j);
+    slx_job_t token;
+    logic [$bits(slx_job_t)-1:0] bits;
+    token = j.job;
+    if (j.upset) begin
+      case (j.upset_field)
+        0: token.ctx[j.upset_bit%CtxBits] = !token.ctx[j.upset_bit%CtxBits];
+        1: token.seq[j.upset_bit%IndexBits] = !token.seq[j.upset_bit%IndexBits];
+        2: token.secret = !token.secret;
+        3: token.key_id[j.upset_bit%KeyIdBits] = !token.key_id[j.upset_bit%KeyIdBits];
+        default: begin
+          bits = token;
+          bits[j.upset_bit%$bits(slx_job_t)] = !bits[j.upset_bit%$bits(slx_job_t)];
+          token = slx_job_t'(bits);
+        end
+      endcase
+    end
+    return token;
   endfunction
 
   int unsigned core_queue[NUM_CORES][$];
@@ -218,6 +243,9 @@ module tb_slx_cpl;
     j.rerun = 1'b0;
     j.iterations = '0;
     j.write_fails = 0;
+    j.upset = 0;
+    j.upset_field = 0;
+    j.upset_bit = 0;
     j.done = 0;
     if (j.error_path) begin
       pick = range(0, 5);
@@ -236,6 +264,9 @@ module tb_slx_cpl;
                       (j.job.ct && (j.status == ST_ZERO_OPERAND || j.status == ST_RANGE_ERROR)));
       j.rerun = chance(10);
       j.iterations = IterBits'(rand64());
+      j.upset = chance(4);
+      j.upset_field = range(0, 7);
+      j.upset_bit = range(0, $bits(slx_job_t) - 1);
       for (int unsigned f = 0; f < 3; f++) begin
         for (int unsigned i = 0; i < field_bytes(32'(j.job.width)) / 8; i++) begin
           j.words[f].push_back(rand64());
@@ -382,7 +413,9 @@ module tb_slx_cpl;
               j = jobs[core_job[k]];
               res_done_valid[k] <= 1'b1;
               res_done[k] <= '{
-                  job: j.job,
+                  job: sent_token(j),
+                  job_parity: ^j.job,
+                  route: slx_route(j.job),
                   status: j.status,
                   rerun: j.rerun,
                   write_data: j.write_data,
@@ -446,10 +479,11 @@ module tb_slx_cpl;
           j = jobs[key_job[key_id]];
           words_per_field = field_bytes(32'(j.job.width)) / 8;
           fields = (j.job.opcode == OP_INV) ? 1 : 3;
-          length = (j.write_data || j.job.ct) ? fields * words_per_field : 1;
+          length = ((j.write_data || j.job.ct) && !j.upset) ? fields * words_per_field : 1;
           index = key_count[key_id];
-          expect_data = j.write_data ? j.words[index/words_per_field][index%words_per_field] : '0;
-          check(key_data == expect_data && key_status == j.status &&
+          expect_data = (j.write_data && !j.upset) ?
+              j.words[index/words_per_field][index%words_per_field] : '0;
+          check(key_data == expect_data && key_status == (j.upset ? ST_FAULT : j.status) &&
                 key_last == (index + 1 == length), $sformatf(
                 "key word %0d of ID %0d: data %h status %0d last %0d", index, key_id, key_data,
                 key_status, key_last));
@@ -482,6 +516,16 @@ module tb_slx_cpl;
     r.flag_rerun = j.rerun;
     r.phase = j.job.seq[log2];
     r.iterations = (j.job.secret || j.error_path) ? '0 : j.iterations;
+    // A token that fails its parity ends as FAULT in the job's own slot, with
+    // the tag and index as offered and no iteration count.
+    if (j.upset) begin
+      slx_job_t token;
+      token = sent_token(j);
+      r.tag = token.tag;
+      r.sq_index = token.sq_index;
+      r.status = ST_FAULT;
+      r.iterations = '0;
+    end
     return r;
   endfunction
 
@@ -498,6 +542,9 @@ module tb_slx_cpl;
   int unsigned write_errors = 0;
   int unsigned counts_expected[4];  // done, error, fault, rerun
   int unsigned counts_seen[4];
+  int unsigned token_faults = 0;
+  int unsigned token_faults_routed = 0;  // the upset hit the context or slot
+  int unsigned token_faults_secret = 0;
 
   function automatic int unsigned check_completion(input int unsigned c, input bit as_error);
     job_info_t j;
@@ -583,6 +630,11 @@ module tb_slx_cpl;
       results_checked++;
     end
     if (j.write_fails) write_errors++;
+    if (j.upset) begin
+      token_faults++;
+      if (j.upset_field < 2) token_faults_routed++;
+      if (j.job.secret) token_faults_secret++;
+    end
 
     jobs[id].done = 1;
     jobs_done++;
@@ -816,6 +868,11 @@ module tb_slx_cpl;
           "%0d early secret records, %0d bypassed ABORTED results", early_posts, bypassed));
     check(late_posts > 0, "no early record in the cycle after an abort fell");
     check(sweeps_checked == 4 * NUM_CORES, $sformatf("%0d sweeps checked", sweeps_checked));
+    check(token_faults > 20 && token_faults_routed > 5 && token_faults_secret > 0, $sformatf(
+          "%0d token faults, %0d of them on the context or slot, %0d secret", token_faults,
+          token_faults_routed, token_faults_secret));
+    $display("token faults %0d, on the context or slot %0d, secret %0d", token_faults,
+             token_faults_routed, token_faults_secret);
     $display(
         "completions %0d, notices %0d, record errors %0d, results %0d, write errors %0d, irq events %0d, key packets %0d, cancel packets %0d, early records %0d (%0d after the abort fell), bypassed %0d",
         jobs_done, notices, record_errors, results_checked, write_errors, irq_events, key_packets,
