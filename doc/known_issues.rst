@@ -19,8 +19,9 @@ the 99% target at W = 64 and at W = 1,024. Every core flop is in the upset
 table, the control checks of ``slx_ctl``, the held token parity of
 ``slx_seq`` and the rotated residue of ``slx_chk`` included (6,510 flops at
 W = 64 and 24,977 at W = 1,024, as Yosys counts them). The nine flops of the
-registered field expectations in ``slx_chk`` came after this run. They are
-in the table (6,519 flops at W = 64) but have not been upset.
+registered field expectations in ``slx_chk`` and the token parity and route
+carried to ``slx_cpl`` came after this run. They are in the table (6,546
+flops at W = 64), and the full campaign has not been run with them.
 
 =========  =====================  ====================
 W          Uniform points         Named points
@@ -36,11 +37,28 @@ iteration count only. The gcd and the Bezout pair are correct.
 
 The one-hot check of the op register and the predicted parity of delta
 report through the post check, so the earlier misses on ``ctl.op_q`` and
-``ctl.delta_q`` now rerun. No point of this run landed on the held result
-token in SQ_RESULT. Its parity is checked there a cycle late, so an upset in
-the cycle of the ``res_done`` transfer itself is still not reported. The
-campaign testbench takes every result in its first cycle, so it cannot show
-the check.
+``ctl.delta_q`` now rerun.
+
+The job token is now checked by ``slx_cpl`` where it takes the result, and
+the campaign testbench holds one result in four back for one to four cycles
+and builds the token check of ``slx_cpl`` beside the core. A short run
+(``scripts/faults.sh 64 200 5 1``, 200 uniform and 45 named points and 14
+directed ones) reported 50 of 51 result-changing uniform upsets (98.04%) and
+34 of 34 named ones. Eight directed points upset the token, its parity or
+its route while the result was offered, seven of them in the transfer cycle
+itself. Every token and parity upset ended as FAULT in its own context and
+slot, and the route upset was masked. Of the 245 drawn points, 66 held their
+result back. Two uniform points landed on an offered result (on
+``seq.count1_q`` and ``red.b0_q``, both masked), and none in the transfer
+cycle. The eight new directed points renumber the drawn ones, so seed 1 now
+draws other jobs and upsets than in the full run above.
+
+The one miss of the short run is a hang. Bit 4 of ``seq.pc_q`` flipped at
+cycle 5 of 94 of a fast INV (SQ_LOAD, point 131) moves the load counter past
+the last load word, so the CPA never finishes PRE and the core waits in
+SQ_LOAD. No watchdog covers LOAD. The same upset hangs the RTL from before
+the token change (flipped at cycles 1 to 5 of the same job), so the
+weakness is older than this run.
 
 The campaign covers the core's flops only. The result RAM of ``slx_cpl`` and
 its read path to the AXI write data and the key port come after the port

@@ -12,15 +12,17 @@ points=$dir/seed$seed
 
 # Assertions are left out because an upset would trip them, and the campaign
 # measures what the hardware itself reports. MULTIDRIVEN is waived because
-# the testbench writes core flops by hierarchical reference.
+# the testbench writes core flops by hierarchical reference. The token check
+# of slx_cpl is built with the core, because it decides how a result ends.
 mkdir -p "$dir"
 binary=$dir/obj/Vtb_slx_faults
 sources=$(grep -hv '^+incdir' rtl/common.f rtl/core.f | tr '\n' ' ')
-if [ ! -x "$binary" ] || [ -n "$(find $sources rtl/common dv/faults/*.sv dv/faults/*.svh -newer "$binary" | head -n 1)" ]; then
+token_check=rtl/top/slx_cpl_token.sv
+if [ ! -x "$binary" ] || [ -n "$(find $sources $token_check rtl/common dv/faults/*.sv dv/faults/*.svh -newer "$binary" | head -n 1)" ]; then
   verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
     +define+SLX_NO_ASSERT --x-assign unique --x-initial unique -O2 -CFLAGS -O1 \
     --build-jobs "$jobs" -f rtl/common.f -f rtl/core.f -Idv/faults -GW="$width" \
-    --top-module tb_slx_faults -Mdir "$dir/obj" dv/faults/tb_slx_faults.sv >"$dir/build.log" 2>&1 ||
+    --top-module tb_slx_faults -Mdir "$dir/obj" $token_check dv/faults/tb_slx_faults.sv >"$dir/build.log" 2>&1 ||
     { tail -n 20 "$dir/build.log"; exit 1; }
 fi
 

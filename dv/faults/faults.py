@@ -18,20 +18,45 @@ NAMED = (
     "seq.iter2_q", "ctl.delta_q", "ctl.zero_seen_q", "red.zero_q",
 )
 
-# Directed points that show the upsets land. Each has the classes it may end in.
+# Bits of the job token (slx_job_t, 356 bits, context at the top)
+TOKEN_CTX_BIT = 353
+TOKEN_SEQ_BIT = 320
+TOKEN_SECRET_BIT = 314
+TOKEN_TAG_BIT = 210
+ROUTE_CTX_BIT = 24  # slx_route_t, 27 bits, context at the top
+
+# Directed points that show the upsets land. Each has its register, bit,
+# anchor, offset, result hold and the classes it may end in. A result anchor
+# counts back from the transfer cycle, so offset 0 upsets the token in the
+# cycle that slx_cpl takes it.
 SANITY = (
     # a0 before PRE ends: a fault or a correct result
-    ("red.a0_q", 0, "load", 1, {"masked", "reported"}),
-    ("red.a0_q", 1, "load", 2, {"masked", "reported"}),
-    ("red.a0_q", 5, "load", 3, {"masked", "reported"}),
-    ("red.a0_q", 0, "load", 6, {"masked", "reported"}),
+    ("red.a0_q", 0, "load", 1, 0, {"masked", "reported"}),
+    ("red.a0_q", 1, "load", 2, 0, {"masked", "reported"}),
+    ("red.a0_q", 5, "load", 3, 0, {"masked", "reported"}),
+    ("red.a0_q", 0, "load", 6, 0, {"masked", "reported"}),
     # parity of a early in the reduction must be caught
-    ("red.ab_sum_q", 0, "iter", 4, {"reported"}),
+    ("red.ab_sum_q", 0, "iter", 4, 0, {"reported"}),
     # the job parity covers the result token
-    ("seq.result_q.job", 210, "slot", 2, {"reported"}),
+    ("seq.result_q.job", TOKEN_TAG_BIT, "slot", 2, 0, {"reported"}),
+    # the token check of slx_cpl, in the transfer cycle after a hold
+    ("seq.result_q.job", TOKEN_CTX_BIT, "result", 0, 3, {"reported"}),
+    ("seq.result_q.job", TOKEN_SEQ_BIT, "result", 0, 2, {"reported"}),
+    ("seq.result_q.job", TOKEN_SECRET_BIT, "result", 0, 1, {"reported"}),
+    ("seq.result_q.job", TOKEN_TAG_BIT, "result", 0, 4, {"reported"}),
+    ("seq.result_q.job", TOKEN_CTX_BIT, "result", 0, 0, {"reported"}),
+    ("seq.result_q.job_parity", 0, "result", 0, 2, {"reported"}),
+    # while the result is held, before the transfer cycle
+    ("seq.result_q.job", TOKEN_SEQ_BIT, "result", 2, 3, {"reported"}),
+    # the route alone is read only after a failed check
+    ("seq.result_q.route", ROUTE_CTX_BIT, "result", 0, 2, {"masked"}),
 )
 
-MISS_CLASSES = ("silent", "misreported", "hang")
+# One point in four holds its result back for one to four cycles.
+HOLD_SHARE = 4
+HOLD_MAX = 4
+
+MISS_CLASSES = ("silent", "misreported", "misrouted", "hang")
 
 
 # POINTS
@@ -56,8 +81,8 @@ def draw_job(rng, build_width):
         return opcode, ct, w, A, B, outcome
 
 
-def point_line(number, set_name, register, select, cycle_draw, anchor, offset, position, job,
-               tag):
+def point_line(number, set_name, register, select, cycle_draw, anchor, offset, position, hold,
+               job, tag):
     opcode, ct, w, A, B, outcome = job
     staged = outcome["staged"]
     fields = [
@@ -66,7 +91,8 @@ def point_line(number, set_name, register, select, cycle_draw, anchor, offset, p
         int(outcome["b_a"] < 0), abs(outcome["b_a"]), int(outcome["b_b"] < 0),
         abs(outcome["b_b"]), outcome["inv"], outcome["iterations"], tag,
     ]
-    head = f"{number:x} {set_name} {register} {select:x} {cycle_draw:x} {anchor} {offset:x} {position:x}"
+    head = (f"{number:x} {set_name} {register} {select:x} {cycle_draw:x} {anchor} {offset:x} "
+            f"{position:x} {hold:x}")
     return head + " " + " ".join(f"{field:x}" for field in fields)
 
 
@@ -78,9 +104,9 @@ def draw(arguments):
     job = draw_job(rng, width)
     while job[0] != model.OP_XGCD or job[1] != 0 or job[5]["staged"].power != 0:
         job = draw_job(rng, width)
-    for number, (register, position, anchor, offset, _) in enumerate(SANITY):
-        lines.append(point_line(number, "sanity", register, 0, 0, anchor, offset, position, job,
-                                rng.getrandbits(64)))
+    for number, (register, position, anchor, offset, hold, _) in enumerate(SANITY):
+        lines.append(point_line(number, "sanity", register, 0, 0, anchor, offset, position, hold,
+                                job, rng.getrandbits(64)))
 
     base = len(SANITY)
     named_total = arguments.named * len(NAMED)
@@ -92,8 +118,11 @@ def draw(arguments):
             set_name, register = "uniform", "-"
         else:
             set_name, register = "named", NAMED[(index - arguments.count) % len(NAMED)]
+        # The hold has its own generator, so it changes no job or upset draw.
+        holds = random.Random(f"hold-{arguments.seed}-{width}-{number}")
+        hold = holds.randint(1, HOLD_MAX) if holds.randrange(HOLD_SHARE) == 0 else 0
         lines.append(point_line(number, set_name, register, rng.getrandbits(64),
-                                rng.getrandbits(32), "-", 0, 0, job, rng.getrandbits(64)))
+                                rng.getrandbits(32), "-", 0, 0, hold, job, rng.getrandbits(64)))
 
     os.makedirs(arguments.out, exist_ok=True)
     shards = [[] for _ in range(arguments.shards)]
@@ -152,7 +181,7 @@ def report(arguments):
     for point in points:
         if point["set"] != "sanity":
             continue
-        allowed = SANITY[point["id"]][4]
+        allowed = SANITY[point["id"]][5]
         verdict = "ok" if point["class"] in allowed else "FAILED"
         print(f"sanity {point['register']} bit {point['bit']} cycle {point['cycle']} "
               f"({point['state']}): {point['class']} {point['detail']}, {verdict}")
@@ -170,8 +199,22 @@ def report(arguments):
         changed, share = figure(counts)
         print(f"{set_name:8s} {sum(counts.values()):5d} points: masked {counts['masked']}, "
               f"reported {counts['reported']}, silent {counts['silent']}, "
-              f"misreported {counts['misreported']}, hang {counts['hang']}; "
+              f"misreported {counts['misreported']}, misrouted {counts['misrouted']}, "
+              f"hang {counts['hang']}; "
               f"{100 * share:.2f}% of {changed} result-changing upsets reported")
+
+    # upsets of the offered result, the transfer cycle included
+    offered = [point for point in points if point["state"] == "SQ_RESULT"]
+    for label, chosen in (("while offered", offered),
+                          ("in the transfer cycle", [point for point in offered
+                                                     if "transfer-cycle" in point["detail"]])):
+        counts = collections.Counter(point["class"] for point in chosen)
+        token = collections.Counter(point["class"] for point in chosen
+                                    if point["register"].startswith("seq.result_q.job"))
+        print(f"upsets {label}: {len(chosen)} points ("
+              + ", ".join(f"{name} {number}" for name, number in sorted(counts.items()))
+              + f"), on the job token or its parity: {sum(token.values())} ("
+              + ", ".join(f"{name} {number}" for name, number in sorted(token.items())) + ")")
 
     # by register group, uniform draw
     groups = collections.OrderedDict()

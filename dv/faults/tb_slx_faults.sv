@@ -30,9 +30,10 @@ module tb_slx_faults
     string register;  // a register name, or "-" when drawn from select
     logic [63:0] select;  // flop draw over the whole table, or a named register's bit draw
     int unsigned cycle_draw;  // fraction of the window, in units of 2^-32
-    string anchor;  // window of a sanity point: load, iter or slot
+    string anchor;  // window of a sanity point: load, iter, slot or result
     int unsigned offset;
     int unsigned bit_position;  // sanity points only
+    int unsigned hold;  // cycles the result is refused before it is taken
 
     int unsigned opcode;
     int unsigned ct;
@@ -49,7 +50,8 @@ module tb_slx_faults
 
   class fault_run;
     bit finished;
-    slx_result_t result;
+    bit token_fault;  // the token check of slx_cpl failed at the take
+    slx_result_t result;  // as slx_cpl completes it
     logic [63:0] slot[SlotWords];
     bit written[SlotWords];
     longint unsigned done_cycle;
@@ -87,6 +89,7 @@ module tb_slx_faults
   logic [63:0] res_wr_data;
   logic res_done_valid;
   slx_result_t res_done;
+  logic res_ready;
 
   slx_core #(
       .W(W),
@@ -112,9 +115,24 @@ module tb_slx_faults
       .res_wr_data_o(res_wr_data),
       .res_done_valid_o(res_done_valid),
       .res_done_o(res_done),
-      .res_done_ready_i(1'b1),
+      .res_done_ready_i(res_ready),
       .dbg_req_i('0),
       .dbg_rsp_o()
+  );
+
+  // The token check of slx_cpl, which decides how the taken result completes.
+  logic token_error;
+  slx_route_t token_route;
+
+  slx_cpl_token u_token (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .take_i(res_done_valid && res_ready),
+      .job_i(res_done.job),
+      .job_parity_i(res_done.job_parity),
+      .route_i(res_done.route),
+      .error_o(token_error),
+      .route_o(token_route)
   );
 
   // REGISTER TABLE
@@ -220,7 +238,7 @@ module tb_slx_faults
     string text;
     string set_name, register, anchor;
     int fields;
-    int unsigned id, cycle_draw, offset, bit_position, opcode, ct, width, power, swap;
+    int unsigned id, cycle_draw, offset, bit_position, hold, opcode, ct, width, power, swap;
     int unsigned bitlen_a, bitlen_b, status, sign_a, sign_b, iterations, ctx;
     logic [63:0] select, tag;
     value_t a, b, a0, b0, g, mag_a, mag_b, inv;
@@ -233,7 +251,7 @@ module tb_slx_faults
       if (text.len() < 2 || text[0] == "#") continue;
       fields = $sscanf(
           text,
-          "%h %s %s %h %h %s %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+          "%h %s %s %h %h %s %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
           id,
           set_name,
           register,
@@ -242,6 +260,7 @@ module tb_slx_faults
           anchor,
           offset,
           bit_position,
+          hold,
           opcode,
           ct,
           width,
@@ -263,7 +282,7 @@ module tb_slx_faults
           iterations,
           tag
       );
-      if (fields != 28) $fatal(1, "point file line %0d has %0d fields", line_count, fields);
+      if (fields != 29) $fatal(1, "point file line %0d has %0d fields", line_count, fields);
       if (width == 0 || width > W) $fatal(1, "point %0d: width %0d above W", id, width);
       p = new();
       p.id = id;
@@ -274,6 +293,7 @@ module tb_slx_faults
       p.anchor = anchor;
       p.offset = offset;
       p.bit_position = bit_position;
+      p.hold = hold;
       p.opcode = opcode;
       p.ct = ct;
       p.width = width;
@@ -336,6 +356,8 @@ module tb_slx_faults
   int unsigned stream_index;
   int unsigned stream_wait;
   bit streaming;
+  int unsigned held;
+  bit taken;
   int upset_register;
   int unsigned upset_position;
   longint unsigned upset_cycle;
@@ -371,7 +393,10 @@ module tb_slx_faults
         if (rst_n && clear_done) begin
           job <= current.staged;
           job_valid <= 1'b1;
+          res_ready <= current.hold == 0;
           streaming = 1'b0;
+          held = 0;
+          taken = 1'b0;
           cycle = 0;
           phase = PH_RUN;
         end
@@ -417,11 +442,39 @@ module tb_slx_faults
           run.slot[res_wr_addr] = res_wr_data;
           run.written[res_wr_addr] = 1'b1;
         end
-        if (res_done_valid || cycle >= run_limit) begin
-          run.finished = res_done_valid;
+
+        // result port
+        // The token check is read in the cycle after the take. A failed
+        // check completes the job as FAULT without a write, in the context
+        // and slot of the route.
+        if (taken) begin
+          run.token_fault = token_error;
+          if (token_error) begin
+            run.result.status = ST_FAULT;
+            run.result.write_data = 1'b0;
+            run.result.job.ctx = token_route.ctx;
+            run.result.job.seq = token_route.seq;
+            run.result.job.irq = token_route.irq;
+            run.result.job.secret = token_route.secret;
+            run.result.job.key_valid = token_route.key_valid;
+            run.result.job.key_id = token_route.key_id;
+          end
+          run_finished = 1'b1;
+          phase = PH_IDLE;
+        end else if (res_done_valid && res_ready) begin
+          run.finished = 1'b1;
           run.result = res_done;
           run.done_cycle = cycle;
-          run_finished = 1'b1;
+          taken = 1'b1;
+          res_ready <= 1'b0;
+          upset_now <= 1'b0;
+        end else if (res_done_valid) begin
+          held++;
+          if (held >= current.hold) res_ready <= 1'b1;
+        end else if (cycle >= run_limit) begin
+          run.finished   = 1'b0;
+          run.done_cycle = cycle;
+          run_finished   = 1'b1;
           upset_now <= 1'b0;
           phase = PH_IDLE;
         end
@@ -507,6 +560,12 @@ module tb_slx_faults
     return found;
   endfunction
 
+  // Fields that place the record and the key packet. A FAULT that lands in
+  // another context or slot breaks the order of two contexts.
+  function automatic string route_differences(input slx_job_t sent, input slx_job_t seen);
+    return (slx_route(seen) != slx_route(sent)) ? "route," : "";
+  endfunction
+
   // Lists what differs from the model, empty when nothing does.
   function automatic string differences(input fault_point p, input fault_run r);
     string found = "";
@@ -557,6 +616,7 @@ module tb_slx_faults
     fault_run clean, faulty;
     string found, class_name, register;
     bit rerun;
+    bit misrouted;
     int index;
     int unsigned position;
     longint unsigned window_start, window_end, flip_cycle, limit;
@@ -565,6 +625,7 @@ module tb_slx_faults
     run_job(p, CleanLimit, -1, 0, 0, clean);
     found = clean.finished ? differences(p, clean) : "no result,";
     if (clean.finished && (clean.result.rerun || clean.streams != 1)) found = {found, "rerun,"};
+    if (clean.token_fault) found = {found, "token-check,"};
     if (found != "") begin
       clean_failures++;
       $display("CLEAN %0d %s %s | %0h %0h", p.id, job_name(p), found, p.a, p.b);
@@ -597,7 +658,11 @@ module tb_slx_faults
       window_start = clean.iter_cycle;
       window_end   = clean.slot_cycle;
     end
-    if (p.set_name == "sanity") begin
+    // A result anchor counts back from the cycle before the take, so offset 0
+    // lands in the cycle of the transfer itself.
+    if (p.set_name == "sanity" && p.anchor == "result") begin
+      flip_cycle = clean.done_cycle - 1 - 64'(p.offset);
+    end else if (p.set_name == "sanity") begin
       flip_cycle = (p.anchor == "load") ? clean.load_cycle :
                    (p.anchor == "iter") ? clean.iter_cycle : clean.slot_cycle;
       flip_cycle += 64'(p.offset);
@@ -613,12 +678,16 @@ module tb_slx_faults
     // The stage sees a rerun as a second stream start, with or without the flag.
     found = faulty.finished ? differences(p, faulty) : "";
     rerun = faulty.result.rerun || faulty.streams > 1;
+    misrouted = faulty.finished && route_differences(p.staged.job, faulty.result.job) != "";
     if (!faulty.finished) class_name = "hang";
+    else if (faulty.result.status == ST_FAULT && misrouted) class_name = "misrouted";
     else if (faulty.result.status == ST_FAULT) class_name = "reported";
     else if (found == "") class_name = rerun ? "reported" : "masked";
     else if (faulty.result.status inside {ST_DONE, ST_NOT_INVERTIBLE}) class_name = "silent";
     else class_name = "misreported";
     if (rerun) found = {found, faulty.result.rerun ? "rerun," : "rerun-without-flag,"};
+    if (faulty.token_fault) found = {found, "token-check,"};
+    if (faulty.finished && flip_cycle + 1 == faulty.done_cycle) found = {found, "transfer-cycle,"};
     if (found == "") found = "-";
     points_run++;
     $display("POINT %0d %s %s %0d %0d %0d %s %s %s %s", p.id, p.set_name, register, position,
@@ -649,6 +718,7 @@ module tb_slx_faults
     if (point_file == 0) $fatal(1, "cannot open point file '%s' (+POINTS=file)", point_path);
     rst_n = 1'b0;
     abort = '0;
+    res_ready = 1'b1;
     job_valid = 1'b0;
     job = '0;
     word_valid = 1'b0;
