@@ -73,21 +73,6 @@ proofs that ``make ci`` runs as the checks ``mutant_proof_m01``,
 ``mutant_proof_m06`` and ``mutant_proof_m22``, and m04 on its waiver.
 
 - m04 remains waived on reasoning alone, with no proof.
-- ``check:top_zeroize_c1_w64``, ``check:top_zeroize_c2_w64``,
-  ``check:top_zeroize_c1_w256`` and ``check:top_zeroize_c2_w256``: the
-  update-aligned zero flags of ``slx_ctl`` (``zero_before_q`` and
-  ``zero_lagged_q``) survive the core's zeroization. Only ``CMD_INIT``
-  clears them, and under ``CMD_CLEAR`` the hold op keeps them. In round 0
-  of ``zeroize`` at W = 64 with one core (secret fast XGCD, ``A =
-  0x8cc4f89``, ``B = 0x9b4b7c57af661834``), both read 1 in the first cycle
-  of the result offer, where the interface specification requires every
-  flag derived from the data to be zero. After the job aborted in the core
-  (round 8) both read 0, so the two bits tell whether the reduction had
-  reached zero when the abort came. Every other register that the test
-  reads is zero in every round. The two flags are left out of the
-  ``Zeroized`` assertions of ``slx_ctl`` and ``slx_core`` until the clear
-  covers them, because a failing assertion would stop every run with a
-  secret job.
 
 Proofs not closed
 -----------------

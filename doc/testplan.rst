@@ -297,8 +297,7 @@ two even operands, constant-time XGCD and INV, a fast INV that is not
 invertible, a constant-time zero operand (substituted), a key error and an
 abort in the core. The same registers are
 asserted zero by the ``Zeroized`` assertions of the core units and of
-``slx_core`` in every simulation, apart from the two update-aligned zero
-flags of ``slx_ctl``. ``zeroize`` runs at W = 64 and 256 with one and two
+``slx_core`` in every simulation. ``zeroize`` runs at W = 64 and 256 with one and two
 cores. The watch is placed in every core of the build, but the dispatch puts
 each secret job of this test on core 0, so the other cores are not read.
 

@@ -254,8 +254,8 @@ module slx_ctl
       zero_lagged_q <= 1'b0;
     end else begin
       applied_q <= !op_q[OpHold];
-      zero_before_q <= zero_before && cmd_i != CMD_INIT;
-      zero_lagged_q <= zero_lagged && cmd_i != CMD_INIT;
+      zero_before_q <= zero_before && cmd_i != CMD_INIT && cmd_i != CMD_CLEAR;
+      zero_lagged_q <= zero_lagged && cmd_i != CMD_INIT && cmd_i != CMD_CLEAR;
     end
   end
 
@@ -431,7 +431,7 @@ module slx_ctl
   logic state_cleared;
 
   assign state_cleared = delta_q == '0 && !delta_parity_q && !zero_seen_q && kb0_q == '0 &&
-      neg_vb0_q == '0;
+      neg_vb0_q == '0 && !zero_before_q && !zero_lagged_q;
 
   `SLX_ASSERT(Zeroized, zeroize_end_i |=> state_cleared, clk_i, rst_ni)
   `SLX_ASSERT(OpOneHot, $onehot(op_q), clk_i, rst_ni)
