@@ -785,6 +785,12 @@ accepted. The terms are counted as follows.
   slots of its cores (``2*NC``), 4 queued records and, for each of its ``J``
   records, one record of every other context. Each of these records can
   follow one result write, hence the factor ``BR + 1``.
+- Reorder storage. A stored record whose sequence number is the next of its
+  context is read within ``NX`` cycles in which the post FIFO of 4 records
+  has a place left after the read of the cycle before. A record that
+  arrives in order passes the storage only while no stored record is ready,
+  so it never takes that place. At most 4 queued records and one record of
+  every other context are therefore posted ahead of a stored record.
 - Inside the engine. ``Z_core`` of a secret job, a result packet of at most
   ``3*FW`` words and the clearing of its result slot for each of up to
   ``3*NC`` secret jobs of the context, each behind up to ``NC`` packets of

@@ -122,28 +122,26 @@ before the ring step, which adds about a minute).
   latency. It is loose by design and has not been proved. The count takes one
   record of every other context ahead of each record of the aborting
   context, which is what the round-robin read of the reorder storage gives.
-  A record that arrives in order bypasses that storage and can take the last
-  place in the post FIFO first, and no limit on such bypasses has been
-  shown.
+  A record that arrives in order bypasses that storage only while no stored
+  record is ready, so it cannot take the place of a stored read.
+  StoredReadInTurn checks this in simulation, and ``order_cpl`` proves it
+  to depth 13 at two contexts with four credits each.
 - The top tests ``abort_blocked``, ``abort_key`` and ``abort_halted`` check
   every abort against the bound of the specification. In the last two-core
   ``make ci`` run the longest of 35 aborts took 52 cycles, far inside bounds
   of 8,552 to 48,014 cycles. The
   bound itself is not reached by any test, so its terms are checked only for
   being large enough in these runs.
-- ``abort_flood`` drives that bypass case at the ports. The aborting
-  context has ``J - 1`` records in the reorder storage behind a job held on
-  a halted core, and every other context keeps records arriving in order
-  while the memory holds WREADY low in 95% of cycles. We ran it alone on
+- ``abort_flood`` floods the ports with records of other contexts while the
+  aborting context has ``J - 1`` records in the reorder storage behind a
+  job held on a halted core. The memory holds WREADY low in 95% of cycles.
+  The table gives the runs made before the bypass rule above, alone on
   each build of the top list with two or more contexts, as
   ``scripts/top_tests.sh`` runs it (seed 1). Every abort ended within the
   bound, and the last record of the aborting context never waited behind
   more write bursts than the write terms of ``k``. After its first record,
   at most ``NX - 1`` records of other contexts were written between two of
-  its records, that is one record of every other context. This holds for
-  the one pattern of stimulus that the test applies, and it is not a limit.
-  A bypass that wins against a stored record in some other timing has not
-  been ruled out.
+  its records, which the test now requires.
 
   ======  =====  ========  ==============  ========  ============  ===========  ===========
   W       Cores  Contexts  Abort (cycles)  Bound     Writes ahead  Write terms  Longest run
@@ -164,6 +162,18 @@ before the ring step, which adds about a minute).
   90 to 451 cycles. Run by hand with the testbench seeds 2 to 5 (``+SEED``) at W = 64
   with one and two cores and at W = 256 with one and two cores, the aborts
   took 504 to 2,792 cycles and the longest run stayed at 7.
+
+  With the bypass rule, only the W = 64 one-core and W = 256 two-core
+  builds were run again (seed 1). At W = 64 the abort took 992 cycles with
+  41 writes ahead and a longest run of 7, and no in-order record met a
+  ready stored record at the last post FIFO place. At W = 256 it took 2,086
+  cycles (bound 65,420) with 78 writes ahead and a longest run of 7, and
+  there were 4 such edges, 3 of them with the record of context 0 ready.
+  The same testbench on the RTL before the rule also gave 4 such edges at
+  W = 256, and there the bypass took the place, 9 records of other contexts
+  were written between two records of context 0, and the test failed. The
+  last-place count depends on timing that the top level does not control,
+  so it is reported and not required. ``unit_cpl`` holds the directed case.
 - ``check:formal_order_pdr``: both tasks time out undecided. The cpl task
   ran 30 minutes on one shared core, proved 3 of its 13 assertions and
   reached frame 16 on the rest. The ring task on the current ring, with the

@@ -453,10 +453,17 @@ equivalent to the single module it replaced (flattened, ``equiv_make``,
 ``slx_cpl`` holds two result slots per core. Its reorder storage holds
 ``2**clog2(J)`` records per context (``J = CreditJobs``), indexed by the low
 bits of ``seq``, so the index stays unique when ``seq`` wraps at twice the
-ring size, and the
-record with the next expected sequence number of its context bypasses it.
-The expected number of a context returns to zero when the context is
-enabled.
+ring size. The record with the next expected sequence number of its context
+bypasses the storage into the four-entry post FIFO, but only while no
+stored record is ready. Otherwise it is stored as well and read in its turn.
+Stored records are read in round-robin order over the contexts, at most
+one per cycle, in every cycle in which the post FIFO has a place left after
+the read of the cycle before. Without the rule, in-order records arriving at
+the rate the FIFO drains could take its last place in every cycle and hold a
+stored record back without a limit. The assertion ``StoredReadInTurn``
+checks that a ready stored record is read within ``NX`` cycles that have
+such a place. The expected number of a context returns to zero when the
+context is enabled.
 
 The two slots of a core drain in any order, older first, and each of the
 three exits (result write, record without a write, key packet) takes the

@@ -216,6 +216,15 @@ bound.
   the count, and the note before it gives how many of these bursts were
   records of other contexts, how many came before the first record of
   context 0 and the longest run of them between two of its records.
+- Records 1 to ``J - 1`` of context 0 are all in the reorder storage before
+  the abort, so ``abort_flood`` fails if more than ``NX - 1`` records of
+  other contexts are written between two records of context 0. It also
+  counts the edges, from the start of the feed until the abort ends, at
+  which an in-order record reaches the reorder storage with one post FIFO
+  place left while a stored record is ready, and those with the ready
+  record of context 0. These are the edges at which a bypass could take
+  the last place. The counts are only reported, because the top level
+  cannot place an arrival on a given edge.
 - ``weights`` gives context ``c`` weight ``(3*c + 1) mod 5``, so weight 0
   (counted as 1) is included, posts ``3*w_c + 8`` short jobs to each context
   and rings the doorbells in turn. It counts descriptor fetches per context
@@ -461,6 +470,16 @@ secret result packet. Its error path also carries secret jobs cancelled from
 staging as ABORTED, most of them with a granted key request. Each of those
 must get exactly one status-only packet with its ID, and a job without a
 granted request must get none.
+
+``unit_cpl`` also runs a second ``slx_cpl_reorder`` with four contexts
+beside the main run. In each of six cases a record of context 0 waits in the
+storage, either behind a full post FIFO or behind an older record of its
+context that passes it. The output then takes one record every 1, 2 or 3
+cycles, and in the cycle after each one an in-order record of another
+context arrives, as long as that context has credit left. The stored record
+must leave with at most 4 + NX - 1 = 7 other records ahead of it, counted
+from the cycle it was stored, and every record must leave in order with its
+own tag.
 
 ``unit_ring`` runs ``slx_regs`` and ``slx_ring`` together against a memory
 model and a stand-in for the stages, cores and ``slx_cpl``. Two of its cases
@@ -763,6 +782,8 @@ OutAccepted                     order_cpl   A record leaves only for an entry ta
 OutInOrder                      order_cpl   Records leave in sequence order per context
 StoredPosted                    order_cpl   A stored expected entry is read within 4 ready
                                             cycles (8 in simulation)
+StoredReadInTurn                order_cpl   A ready stored entry is read within NX cycles
+                                            with a post FIFO place left
 Payload and drain               order_cpl   Each record carries its own tag, and every entry
                                             is out after 6 quiet cycles with ready held
 PopInOrder                      order_ring  Descriptors leave the fetch buffer in sequence
@@ -773,21 +794,29 @@ AbortEnds                       order_ring  ABORTING lasts under 37 cycles (1,02
                                             ``order_ring_deep``
 ==============================  ==========  =================================================
 
-The payload and drain checks need the producer model, so they exist only in
-the harness. The unit tests bind the SVA form with the loose simulation
+The simulation form of StoredReadInTurn sits in ``slx_cpl_reorder`` itself,
+so it also runs in every top-level test. Task ``credit2`` of ``order_cpl``
+has two credits per context, which keeps at most four entries in flight,
+too few for an in-order entry to meet a ready stored entry with one post
+FIFO place left. Task ``credit4`` has four credits and a ring of four slots
+for that case. The payload and drain checks need the
+producer model, so they exist only in the harness. The unit tests bind the SVA form with the loose simulation
 bounds, because their partners stall for longer than the proof allows.
 
 ===============  ================  ======  ==============================  ===============
 Proof file       Engine            Depth   Result                          Target
 ===============  ================  ======  ==============================  ===============
-order_cpl        abc bmc3          13      PASS in 19 s                    ``formal-ci``
+order_cpl        abc bmc3          13      PASS, see below                 ``formal-ci``
 order_ring       smtbmc yices      16      PASS in 104 s                   ``formal-ci``
 order_ring_deep  smtbmc yices      50      stopped at step 22, 40 min      ``formal``
 order_pdr        abc pdr           none    TIMEOUT, see known issues       ``formal``
 ===============  ================  ======  ==============================  ===============
 
 Times are wall-clock for ``make formal-ci`` on one core of the build
-machine. ``make ci`` runs ``make formal-ci``, which also holds the ring
+machine. ``order_cpl`` took 19 s with its first task alone. With both tasks,
+``scripts/formal.sh order_cpl`` passed in 37 s on a loaded machine, and
+``credit4`` fails StoredReadInTurn at step 8 on a copy of
+``slx_cpl_reorder`` whose bypass ignores ready stored entries. ``make ci`` runs ``make formal-ci``, which also holds the ring
 step and the shift, zero-detect and algebra proofs. As a check of the harness, a copy of ``slx_cpl_reorder`` that never
 clears a present bit after its read fails ``order_cpl`` at step 11.
 

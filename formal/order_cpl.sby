@@ -4,7 +4,14 @@
 # is free. Records must leave in sequence order per context, never more than
 # were taken in, each with its own payload, a stored expected entry must be
 # read within 4 ready cycles, and every entry must be out after 6 quiet
-# cycles with ready held. Bounded, depth 13.
+# cycles with ready held. Task credit4 gives four credits per context and a
+# ring of four slots (sequence numbers modulo 8). Only then can an in-order
+# entry arrive with one post FIFO place left while a stored entry is ready,
+# the case that StoredReadInTurn covers. Bounded, depth 13.
+[tasks]
+credit2
+credit4
+
 [options]
 mode bmc
 depth 13
@@ -13,7 +20,8 @@ depth 13
 abc bmc3
 
 [script]
-read_slang -D FORMAL -D SLX_FV_POST_CYCLES=4 -I . slx_pkg.sv slx_axi_pkg.sv slx_cpl_pkg.sv slx_fifo.sv slx_ram_1r1w.sv slx_rr_pick.sv slx_cpl_reorder.sv slx_fv_order_cpl_props.sv slx_fv_order_cpl_bind.sv slx_fv_order_cpl.sv --top slx_fv_order_cpl
+credit2: read_slang -D FORMAL -D SLX_FV_POST_CYCLES=4 -I . slx_pkg.sv slx_axi_pkg.sv slx_cpl_pkg.sv slx_fifo.sv slx_ram_1r1w.sv slx_rr_pick.sv slx_cpl_reorder.sv slx_fv_order_cpl_props.sv slx_fv_order_cpl_bind.sv slx_fv_order_cpl.sv --top slx_fv_order_cpl
+credit4: read_slang -D FORMAL -D SLX_FV_POST_CYCLES=4 -I . slx_pkg.sv slx_axi_pkg.sv slx_cpl_pkg.sv slx_fifo.sv slx_ram_1r1w.sv slx_rr_pick.sv slx_cpl_reorder.sv slx_fv_order_cpl_props.sv slx_fv_order_cpl_bind.sv slx_fv_order_cpl.sv --top slx_fv_order_cpl -G CreditJobs=4 -G CqLog2=2
 prep -top slx_fv_order_cpl
 async2sync
 

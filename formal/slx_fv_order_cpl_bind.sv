@@ -14,5 +14,6 @@ bind slx_cpl_reorder slx_fv_order_cpl_props #(
     .out_seq_i    (out_entry_o.seq),
     .stored_next_i(ready_vec),
     .read_i       (read),
-    .read_ctx_i   (read_ctx)
+    .read_ctx_i   (read_ctx),
+    .post_space_i ((32'(post_count) + 32'(rd_pending_q)) < PostDepth)
 );

@@ -25,7 +25,8 @@ module slx_fv_order_cpl_props #(
     input logic [slx_pkg::IndexBits-1:0] out_seq_i,
     input logic [NUM_CTX-1:0] stored_next_i,  // expected entry is stored
     input logic read_i,
-    input logic [CtxIdxBits-1:0] read_ctx_i
+    input logic [CtxIdxBits-1:0] read_ctx_i,
+    input logic post_space_i  // a post FIFO place left after the read in flight
 );
 
   import slx_pkg::*;
@@ -76,6 +77,30 @@ module slx_fv_order_cpl_props #(
     `SLX_ASSERT(StoredPosted, 32'(wait_q[c]) < PostCycles, clk_i, rst_ni)
 `endif
   end
+
+  // A ready stored entry is read within NUM_CTX cycles with post FIFO space.
+  // The simulation form is StoredReadInTurn in slx_cpl_reorder.
+`ifdef FORMAL
+  logic [NUM_CTX-1:0][CtxIdxBits:0] passed_over_q;
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : gen_turn
+    logic read_here;
+
+    assign read_here = read_i && 32'(read_ctx_i) == c;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) passed_over_q[c] <= '0;
+      else if (!stored_next_i[c] || restart_i[c] || read_here) passed_over_q[c] <= '0;
+      else if (post_space_i) passed_over_q[c] <= passed_over_q[c] + 1'b1;
+    end
+
+    always @(posedge clk_i) begin
+      if (rst_ni && stored_next_i[c] && post_space_i && 32'(passed_over_q[c]) == NUM_CTX - 1) begin
+        assert (read_here);
+      end
+    end
+  end
+`endif
 
   `SLX_ASSERT_IMM(OutContextInRange, !out_take || 32'(out_ctx_i) < NUM_CTX, clk_i, rst_ni)
 

@@ -5,7 +5,12 @@
   // with every ninth a short job where another core is free. Their records
   // arrive in order, or behind such a job, while the W channel is stalled
   // 95% of the time. Context 0 is aborted once the writes are saturated, and
-  // the feed goes on until the abort ends.
+  // the feed goes on until the abort ends. The test also counts how often an
+  // in-order record reaches the reorder storage with one post FIFO place
+  // left while a stored record is ready. The record must be stored then,
+  // which StoredReadInTurn checks, and the count is reported. Records 1 to
+  // J - 1 of context 0 are all stored before the abort, so at most one
+  // record of every other context may be written between two of them.
   bit flood_on;
   longint unsigned flood_cut;  // edge at which the feed stopped on its limit, zero if it did not
   int unsigned flood_posted;
@@ -134,6 +139,8 @@
     int unsigned longest;
     int unsigned other_records;
     int unsigned unused;
+    int unsigned meets;
+    int unsigned meets_ctx0;
     longint unsigned start;
     longint unsigned last_answer;
     bit ended;
@@ -194,6 +201,8 @@
     mem.w_stall = 95;
     mem.aw_stall = 20;
     flood_log = mem.log.size();
+    slx_tb_last_place_meets = 0;
+    slx_tb_last_place_ctx0 = 0;
     flood_on = 1;
     flood_cut = 0;
     fork
@@ -227,6 +236,8 @@
     join_none
     abort_wait(abort_timeout(), ended);
     if (!ended) abort_wait(400000, ended);
+    meets = slx_tb_last_place_meets;
+    meets_ctx0 = slx_tb_last_place_ctx0;
     flood_at_end = flood_on;
     flood_on = 0;
     mem.w_stall = 10;
@@ -256,9 +267,20 @@
                 write_terms,
                 feed
                 ));
-    $display("SLX_ABORT_FLOOD W %0d cores %0d contexts %0d writes_ahead %0d write_terms %0d", env.build_width, cores,
-             env.num_ctx, ahead, write_terms);
+    slx_tb_note($sformatf(
+                "abort_flood: %0d edges with an in-order record at the last post FIFO place while a stored record was ready, %0d of them with a ready record of ctx 0",
+                meets,
+                meets_ctx0
+                ));
+    $display("SLX_ABORT_FLOOD W %0d cores %0d contexts %0d writes_ahead %0d write_terms %0d last_place %0d last_place_ctx0 %0d",
+             env.build_width, cores, env.num_ctx, ahead, write_terms, meets, meets_ctx0);
     if (last_answer == 0) slx_tb_error("abort_flood: no record of ctx 0 answered after the abort write");
+    if (longest > env.num_ctx - 1)
+      slx_tb_error($sformatf(
+                   "abort_flood: %0d records of other contexts were written between two stored records of ctx 0, at most %0d allowed",
+                   longest,
+                   env.num_ctx - 1
+                   ));
     else if (ahead > write_terms)
       slx_tb_error($sformatf(
                    "abort_flood: the last record of ctx 0 waited behind %0d write bursts, the write terms of k allow %0d",

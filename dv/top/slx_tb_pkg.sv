@@ -71,6 +71,13 @@ package slx_tb_pkg;
     $display("[%0d] %s", slx_tb_cycle, message);
   endfunction
 
+  // LAST POST FIFO PLACE
+  // Edges at which an in-order record reached the reorder storage with one
+  // post FIFO place left while a stored record was ready to be read, and
+  // those of them with the ready record of ctx 0, counted by the module.
+  int unsigned slx_tb_last_place_meets;
+  int unsigned slx_tb_last_place_ctx0;
+
   // ZEROIZATION WATCH
   // The testbench module samples the slot storage of every core from the arm
   // request to the first AW of a record in [low, high).

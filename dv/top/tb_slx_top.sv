@@ -159,6 +159,16 @@ module tb_slx_top #(
     end
   end
 
+  // LAST POST FIFO PLACE
+  always @(posedge clk) begin
+    if (ctl.rst_n && u_top.u_cpl.u_reorder.in_valid_i && u_top.u_cpl.u_reorder.in_next &&
+        u_top.u_cpl.u_reorder.read_found && !u_top.u_cpl.u_reorder.rd_pending_q &&
+        32'(u_top.u_cpl.u_reorder.post_count) == u_top.u_cpl.u_reorder.PostDepth - 1) begin
+      slx_tb_last_place_meets++;
+      if (u_top.u_cpl.u_reorder.ready_vec[0]) slx_tb_last_place_ctx0++;
+    end
+  end
+
   `include "slx_tb_cover.svh"
   `include "slx_tb_zero.svh"
 

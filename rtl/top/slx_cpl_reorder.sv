@@ -63,25 +63,11 @@ module slx_cpl_reorder #(
   assign in_idx  = in_entry_i.seq[IdxBits-1:0];
   assign in_next = (in_entry_i.seq == expected_q[in_ctx]);
 
-  // POST FIFO SPACE
-  logic [PostCountBits-1:0] post_count;
-  logic rd_pending_q;
-  logic bypass;
-  logic store;
-  logic push;
-  logic read_allowed;
-
-  assign bypass = in_valid_i && in_next && !rd_pending_q && (32'(post_count) < PostDepth);
-  assign store = in_valid_i && !bypass;
-  assign push = rd_pending_q || bypass;
-  assign read_allowed = (32'(post_count) + 32'(push)) < PostDepth;
-
   // STORAGE READ SELECT
   // Round robin over contexts whose expected completion is stored.
   logic [CtxIdxBits-1:0] last_read_q;
   logic [CtxIdxBits-1:0] read_ctx;
   logic read_found;
-  logic read;
 
   slx_rr_pick #(
       .N(NUM_CTX)
@@ -92,6 +78,23 @@ module slx_cpl_reorder #(
       .index_o  (read_ctx)
   );
 
+  // POST FIFO SPACE
+  // An in-order record goes through the storage while a stored record is
+  // ready. A bypass could otherwise take every place that a stored read
+  // needs, and a stored record would wait for ever behind in-order records.
+  logic [PostCountBits-1:0] post_count;
+  logic rd_pending_q;
+  logic bypass;
+  logic store;
+  logic push;
+  logic read_allowed;
+  logic read;
+
+  assign bypass = in_valid_i && in_next && !read_found && !rd_pending_q &&
+      (32'(post_count) < PostDepth);
+  assign store = in_valid_i && !bypass;
+  assign push = rd_pending_q || bypass;
+  assign read_allowed = (32'(post_count) + 32'(rd_pending_q)) < PostDepth;
   assign read = read_found && read_allowed;
 
   // CONTEXT UPDATE
@@ -209,6 +212,29 @@ module slx_cpl_reorder #(
           posted_next_q[c] <= (posted_next_q[c] + 1'b1) & seq_mask[c];
       end
     end
+  end
+
+  // A ready stored record is read within NUM_CTX cycles that have a post
+  // FIFO place free after the pending read.
+  logic post_space;
+  logic [NUM_CTX-1:0][CtxIdxBits:0] passed_over_q;  // such cycles spent ready
+
+  assign post_space = (32'(post_count) + 32'(rd_pending_q)) < PostDepth;
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : gen_turn
+    logic read_here;
+    logic turn_due;
+
+    assign read_here = read && 32'(read_ctx) == c;
+    assign turn_due  = ready_vec[c] && post_space && 32'(passed_over_q[c]) == NUM_CTX - 1;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) passed_over_q[c] <= '0;
+      else if (!ready_vec[c] || restart_i[c] || read_here) passed_over_q[c] <= '0;
+      else if (post_space) passed_over_q[c] <= passed_over_q[c] + 1'b1;
+    end
+
+    `SLX_ASSERT(StoredReadInTurn, turn_due |-> read_here, clk_i, rst_ni)
   end
 
   `SLX_ASSERT(InContextInRange, !in_valid_i || 32'(in_entry_i.ctx) < NUM_CTX, clk_i, rst_ni)

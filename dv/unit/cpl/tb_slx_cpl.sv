@@ -685,6 +685,19 @@ module tb_slx_cpl;
     end
   end
 
+  // STORED RECORDS AGAINST IN-ORDER ONES
+  logic reorder_wait_start = 1'b0;
+  logic reorder_wait_done;
+
+  slx_cpl_reorder_wait #(
+      .NUM_CTX(NUM_CTX)
+  ) u_reorder_wait (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .start_i(reorder_wait_start),
+      .done_o (reorder_wait_done)
+  );
+
   // SEQUENCE
   task automatic configure(input bit enable);
     for (int unsigned c = 0; c < NUM_CTX; c++) begin
@@ -759,6 +772,7 @@ module tb_slx_cpl;
     wait (clear_done);
     @(posedge clk);
     configure(1);
+    reorder_wait_start = 1'b1;
 
     // first run
     run_jobs(900, 400_000);
@@ -775,6 +789,7 @@ module tb_slx_cpl;
     run_jobs(500, 400_000);
 
     // reset in mid-traffic, then a clean run
+    wait (reorder_wait_done);
     coal_count = 8'd5;
     coal_timeout = 16'd25;
     jobs_left = 400;
