@@ -53,12 +53,12 @@ result back. Two uniform points landed on an offered result (on
 cycle. The eight new directed points renumber the drawn ones, so seed 1 now
 draws other jobs and upsets than in the full run above.
 
-The one miss of the short run is a hang. Bit 4 of ``seq.pc_q`` flipped at
-cycle 5 of 94 of a fast INV (SQ_LOAD, point 131) moves the load counter past
-the last load word, so the CPA never finishes PRE and the core waits in
-SQ_LOAD. No watchdog covers LOAD. The same upset hangs the RTL from before
-the token change (flipped at cycles 1 to 5 of the same job), so the
-weakness is older than this run.
+The one miss of that run was a hang. Bit 4 of ``seq.pc_q`` flipped at
+cycle 5 of 94 of a fast INV (SQ_LOAD, point 131) moved the load counter past
+the last load word, so the CPA never finished PRE. ``slx_seq`` now fails the
+load when the counter passes the last word and the CPA drain, and the job
+reruns. The same short run on that RTL reported 51 of 51 uniform and 34 of
+34 named result-changing upsets, the ``pc_q`` point among them.
 
 The campaign covers the core's flops only. The result RAM of ``slx_cpl`` and
 its read path to the AXI write data and the key port come after the port

@@ -108,6 +108,7 @@ module slx_seq
   localparam int unsigned CountBits = IterBits;
   localparam int unsigned Watchdog = 2 * W + 16;
   localparam int unsigned ZeroLast = slx_zeroize_cycles(W) - 1;
+  localparam int unsigned LoadLast = slx_const_words(W) + 1;  // pc while the CPA drains
 
   slx_seq_state_e state_q, state_d;
   slx_seq_pass_e pass_q, pass_d;
@@ -248,6 +249,10 @@ module slx_seq
           if (cpa_in_valid_o) pc_d = pc_q + 1'b1;
           if (cpa_done_i) state_d = SQ_INIT_PREP;
         end
+
+        // An upset pc past the last word would stop the word count short of
+        // the CPA's, and the load would never end.
+        if (pc_q > 8'(LoadLast)) state_d = SQ_FAIL;
         if (aborting) state_d = SQ_ABORT;
       end
 
@@ -659,6 +664,7 @@ module slx_seq
                         rst_ni)
   `SLX_ASSERT(TakeOnlyValid, !job_take_o || job_valid_i, clk_i, rst_ni)
   `SLX_ASSERT(WordsOnlyWhenStreaming, !word_valid_i || stream_q, clk_i, rst_ni)
+  `SLX_ASSERT(LoadWithinWords, state_q != SQ_LOAD || pc_q <= 8'(LoadLast), clk_i, rst_ni)
   `SLX_ASSERT(CopiesAgree, count1_q == count2_q && zero1_q == zero2_q && iter1_q == iter2_q, clk_i,
               rst_ni)
 
