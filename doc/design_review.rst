@@ -210,3 +210,61 @@ list carries it.
        the write is refused if a secret job was assigned a cycle earlier.
      - Top test ``abort_halted`` and the ``unit_ring`` case
        ``halt_against_secret``, which sees both orders.
+
+Faults found in the design
+--------------------------
+
+These faults were found after design work began, by the upset campaign, the
+zeroize test and a reading of the completion path for the abort bound. They
+did not come from a review of the plan, and they are kept here with the same
+columns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - 20
+     - An upset of the held result token in the cycle of the ``res_done``
+       transfer is not reported, because ``slx_seq`` checked the token's
+       parity a cycle late. A wrong context or slot then reaches
+       ``slx_cpl``.
+     - high
+     - The parity and a copy of the route (context, sequence number, secret
+       flag and key ID) travel with the result. ``slx_cpl`` checks the
+       parity in the cycle after the take and ends a failing job as FAULT
+       in the slot that the route names.
+     - ``unit_cpl`` (one result in 25 with a flipped token bit), the
+       directed transfer-cycle points of ``make faults``.
+   * - 21
+     - In-order records of other contexts, arriving at the rate that the
+       post FIFO drains, take its last place by the bypass in every cycle,
+       and a stored record, an aborting context's included, waits without
+       a bound.
+     - high
+     - An in-order record bypasses the storage only while no stored record
+       is ready. A ready stored record is read within ``NX`` cycles with a
+       place in the post FIFO.
+     - ``unit_cpl`` reorder wait cases, top test ``abort_flood``, the
+       ``credit4`` task of ``order_cpl`` (``make formal-ci``).
+   * - 22
+     - After a secret job, the update-aligned zero flags of ``slx_ctl``
+       still tell whether the reduction had reached zero, because only
+       ``CMD_INIT`` cleared them.
+     - medium
+     - ``CMD_CLEAR`` clears them as well, and the ``Zeroized`` assertion of
+       ``slx_ctl`` lists them.
+     - Top test ``zeroize`` (hierarchical read of the core registers after
+       each kind of secret job).
+   * - 23
+     - An upset of the load word counter of ``slx_seq`` past the last word
+       leaves the core in LOAD for ever, because the CPA never finishes PRE
+       and no watchdog covers LOAD.
+     - high
+     - A counter past the last word and the CPA drain fails the load, and
+       the job reruns.
+     - ``make faults`` (point on ``seq.pc_q`` in SQ_LOAD).
