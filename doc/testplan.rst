@@ -506,6 +506,27 @@ sequence number, and at least one secret job. In every test with
 assertions on, the core asserts that the token it offers matches its parity
 and route (``TokenCoversResult``).
 
+Two directed cases close the ``unit_cpl`` run, with aborts held low and no
+delay in the stand-in cores:
+
+- Core 1 fills both result slots with secret results while the key port is
+  stalled, and then offers a result that ended at dispatch without data.
+  It must wait, although core 2 has a free slot. Meanwhile core 0 offers an
+  ABORTED result and, in the next cycle, a result without data, which is
+  refused because the bypass still holds the ABORTED record. It must be
+  taken in the cycle after.
+- Every core offers eight ABORTED results back to back, three of them secret
+  with a key ID, while the error path offers jobs of its own. A result then
+  often meets a bypass that still holds the record or packet of the one
+  before, and every record and packet must still arrive exactly once.
+
+In every cycle of the run the testbench checks two rules at the result port
+of each core. A result other than ABORTED is taken only while
+``res_slot_ready_o`` is high, and once refused it is taken in the first
+cycle in which ``res_slot_ready_o`` is high. The run must see results
+waiting for a slot, results taken after a refusal and ABORTED results
+waiting for the bypass. These cases kill mutants m49 and m50.
+
 ``unit_cpl`` also runs a second ``slx_cpl_reorder`` with four contexts
 beside the main run. In each of six cases a record of context 0 waits in the
 storage, either behind a full post FIFO or behind an older record of its

@@ -156,6 +156,7 @@ module tb_slx_cpl;
     bit upset;  // the token reaches slx_cpl with one bit flipped
     int unsigned upset_field;  // 0 ctx, 1 seq, 2 secret, 3 key ID, else any bit
     int unsigned upset_bit;
+    bit early;  // ended at dispatch, offered without waiting for a slot
     bit done;
   } job_info_t;
 
@@ -172,6 +173,9 @@ module tb_slx_cpl;
   int unsigned jobs_done = 0;
   bit gen_on = 0;
   bit stall_phase = 0;  // key port stalled, every context aborting
+  bit directed = 0;  // no aborts, cores start at once
+  bit key_hold = 0;  // key port stalled
+  bit back_to_back = 0;  // an early result follows the last one without a gap
 
   function automatic int unsigned ring_size(input int unsigned c);
     return 1 << cfg[c].cq_log2;
@@ -246,6 +250,7 @@ module tb_slx_cpl;
     j.upset = 0;
     j.upset_field = 0;
     j.upset_bit = 0;
+    j.early = 0;
     j.done = 0;
     if (j.error_path) begin
       pick = range(0, 5);
@@ -290,32 +295,88 @@ module tb_slx_cpl;
     // one. An ABORTED secret job on the error path was cancelled from staging,
     // with or without a granted key request.
     if (j.job.secret && (!j.error_path || (j.status == ST_ABORTED && chance(70)))) begin
-      int free_id;
-      free_id = -1;
-      for (int i = KeyIds - 1; i >= 0; i--) if (!key_busy[i]) free_id = i;
-      if (free_id < 0) begin
+      if (!take_key(j)) begin
         j.job.secret = j.error_path;
-      end else begin
-        key_busy[free_id] = 1;
-        key_job[free_id] = jobs.size();
-        key_count[free_id] = 0;
-        j.job.key_valid = 1'b1;
-        j.job.key_id = KeyIdBits'(free_id);
-        if (j.error_path) cancel_keys++;
-        if (stall_phase) begin
-          j.status = ST_ABORTED;
-          j.write_data = 0;
-        end
+      end else if (stall_phase) begin
+        j.status = ST_ABORTED;
+        j.write_data = 0;
       end
     end
 
+    if (j.error_path) file_job(j, 0);
+    else file_job(j, range(0, NUM_CORES - 1));
+  endfunction
+
+  // lowest free key ID, for the job filed next
+  function automatic bit take_key(ref job_info_t j);
+    for (int i = 0; i < KeyIds; i++) begin
+      if (!key_busy[i]) begin
+        key_busy[i] = 1;
+        key_job[i] = jobs.size();
+        key_count[i] = 0;
+        j.job.key_valid = 1'b1;
+        j.job.key_id = KeyIdBits'(i);
+        if (j.error_path) cancel_keys++;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic void file_job(input job_info_t j, input int unsigned core);
+    int unsigned c;
+    c = 32'(j.job.ctx);
     jobs.push_back(j);
     job_of[c][longint'(reserved[c])] = jobs.size() - 1;
     reserved[c] = (reserved[c] + 1'b1) & IndexBits'(2 * ring_size(c) - 1);
     sq_counter[c]++;
     open_jobs[c]++;
     if (j.error_path) err_queue.push_back(jobs.size() - 1);
-    else core_queue[range(0, NUM_CORES-1)].push_back(jobs.size() - 1);
+    else core_queue[core].push_back(jobs.size() - 1);
+  endfunction
+
+  // A directed job of context c with fixed fields. A status other than DONE
+  // on the core path ends at dispatch, as a core does with an operand error.
+  function automatic job_info_t directed_job(input int unsigned c, input slx_status_e status,
+                                             input bit secret, input bit error_path);
+    job_info_t j;
+    j.job = '0;
+    j.job.ctx = CtxBits'(c);
+    j.job.seq = reserved[c];
+    j.job.sq_index = IndexBits'(sq_counter[c]);
+    j.job.opcode = OP_INV;
+    j.job.secret = secret;
+    j.job.width = WidthBits'(W);
+    j.job.tag = rand64();
+    j.job.status = error_path ? status : ST_DONE;
+    j.job.res_addr = result_cursor;
+    j.error_path = error_path;
+    j.status = status;
+    j.write_data = !error_path && status == ST_DONE;
+    j.rerun = 0;
+    j.iterations = '0;
+    j.write_fails = 0;
+    j.upset = 0;
+    j.upset_field = 0;
+    j.upset_bit = 0;
+    j.early = !error_path && status != ST_DONE;
+    j.done = 0;
+    if (j.write_data) begin
+      for (int unsigned i = 0; i < field_bytes(W) / 8; i++) j.words[0].push_back(rand64());
+    end
+    result_cursor += longint'(result_bytes(j));
+    if (secret) check(take_key(j), "no free key ID for a directed job");
+    return j;
+  endfunction
+
+  // context with credit left, searched from start, or -1
+  function automatic int open_context(input int unsigned start);
+    for (int unsigned i = 0; i < NUM_CTX; i++) begin
+      int unsigned c;
+      c = (start + i) % NUM_CTX;
+      if (open_jobs[c] < credit(c)) return int'(c);
+    end
+    return -1;
   endfunction
 
   always @(posedge clk) begin
@@ -361,6 +422,23 @@ module tb_slx_cpl;
   int unsigned core_field[NUM_CORES];
   int unsigned core_word [NUM_CORES];
 
+  function automatic slx_result_t offered_result(input job_info_t j);
+    return '{
+        job: sent_token(j),
+        job_parity: ^j.job,
+        route: slx_route(j.job),
+        status: j.status,
+        rerun: j.rerun,
+        write_data: j.write_data,
+        iterations: j.iterations
+    };
+  endfunction
+
+  function automatic bit starts_early(input int unsigned k);
+    return core_queue[k].size() > 0 &&
+        (jobs[core_queue[k][0]].status == ST_ABORTED || jobs[core_queue[k][0]].early);
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       res_wr_valid   <= '0;
@@ -373,14 +451,17 @@ module tb_slx_cpl;
           CORE_IDLE: begin
             if (core_queue[k].size() > 0) begin
               core_job[k]   = core_queue[k].pop_front();
-              core_wait[k]  = chance(30) ? range(0, 3) : range(5, 300);
+              core_wait[k]  = directed ? 0 : chance(30) ? range(0, 3) : range(5, 300);
               core_state[k] = CORE_RUN;
             end
           end
-          // An aborted job hands over its status without waiting for a slot.
+          // An aborted job, or one ended at dispatch, hands over its status
+          // without waiting for a slot.
           CORE_RUN: begin
             if (core_wait[k] > 0) core_wait[k]--;
-            else core_state[k] = (jobs[core_job[k]].status == ST_ABORTED) ? CORE_DONE : CORE_SLOT;
+            else if (jobs[core_job[k]].status == ST_ABORTED || jobs[core_job[k]].early)
+              core_state[k] = CORE_DONE;
+            else core_state[k] = CORE_SLOT;
           end
           CORE_SLOT: begin
             if (res_slot_ready[k]) begin
@@ -405,22 +486,15 @@ module tb_slx_cpl;
             end
           end
           default: begin
-            if (res_done_valid[k] && res_done_ready[k]) begin
+            if (res_done_valid[k] && res_done_ready[k] && back_to_back && starts_early(k)) begin
+              core_job[k] = core_queue[k].pop_front();
+              res_done[k] <= offered_result(jobs[core_job[k]]);
+            end else if (res_done_valid[k] && res_done_ready[k]) begin
               res_done_valid[k] <= 1'b0;
               core_state[k] = CORE_IDLE;
             end else if (!res_done_valid[k]) begin
-              job_info_t j;
-              j = jobs[core_job[k]];
               res_done_valid[k] <= 1'b1;
-              res_done[k] <= '{
-                  job: sent_token(j),
-                  job_parity: ^j.job,
-                  route: slx_route(j.job),
-                  status: j.status,
-                  rerun: j.rerun,
-                  write_data: j.write_data,
-                  iterations: j.iterations
-              };
+              res_done[k] <= offered_result(jobs[core_job[k]]);
             end
           end
         endcase
@@ -445,6 +519,8 @@ module tb_slx_cpl;
       abort_last <= abort;
       if (stall_phase) begin
         abort <= '1;
+      end else if (directed) begin
+        abort <= '0;
       end else begin
         for (int unsigned c = 0; c < NUM_CTX; c++) begin
           if (abort[c] && !abort_last[c] && chance(25)) abort[c] <= 1'b0;
@@ -466,7 +542,7 @@ module tb_slx_cpl;
     if (!rst_n) begin
       key_ready <= 1'b0;
     end else begin
-      key_ready <= !stall_phase && chance(70);
+      key_ready <= !stall_phase && !key_hold && chance(70);
       if (key_valid && key_ready) begin
         int unsigned words_per_field;
         int unsigned fields;
@@ -702,6 +778,38 @@ module tb_slx_cpl;
     end
   end
 
+  // RESULT PORT RULES
+  // A result other than ABORTED needs a free slot of its own core. Once it
+  // has been refused, it is taken in the first cycle that its slot is free.
+  logic [NUM_CORES-1:0] refused_q;
+  int unsigned slot_waits = 0;  // cycles such a result waited for a busy slot
+  int unsigned late_takes = 0;  // such results taken after a refusal
+  int unsigned bypass_waits = 0;  // ABORTED results refused while the slot was free
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      refused_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < NUM_CORES; k++) begin
+        if (res_done_valid[k] && res_done[k].status != ST_ABORTED) begin
+          check(!res_done_ready[k] || res_slot_ready[k], $sformatf(
+                "core %0d result taken while its slot is busy", k));
+          if (refused_q[k] && res_slot_ready[k]) begin
+            check(res_done_ready[k], $sformatf(
+                  "core %0d result held back while its slot is free", k));
+          end
+          if (!res_slot_ready[k]) slot_waits++;
+          if (refused_q[k] && res_done_ready[k]) late_takes++;
+        end
+        if (res_done_valid[k] && res_done[k].status == ST_ABORTED && res_slot_ready[k] &&
+            !res_done_ready[k]) begin
+          bypass_waits++;
+        end
+        refused_q[k] <= res_done_valid[k] && !res_done_ready[k];
+      end
+    end
+  end
+
   // RESET CHECKS
   bit reset_window;
 
@@ -868,6 +976,63 @@ module tb_slx_cpl;
     stall_phase = 0;
     for (int unsigned t = 0; t < 20000 && keys_busy(); t++) @(posedge clk);
     check(!keys_busy(), "a key packet is missing after the stall");
+
+    // A SLOT BUSY ON ONE CORE
+    // Core 1 fills both slots with secret results behind the stalled key
+    // port and then offers a result without data, which must wait although
+    // core 2 has a free slot. Core 0 meanwhile offers an ABORTED result and
+    // right behind it one without data, which the busy bypass refuses. That
+    // one must be taken in the next cycle, while core 1 is still full.
+    directed = 1;
+    key_hold = 1;
+    back_to_back = 1;
+    repeat (3) @(posedge clk);
+    begin
+      int unsigned held;
+      int unsigned takes;
+      file_job(directed_job(1, ST_DONE, 1, 0), 1);
+      file_job(directed_job(2, ST_DONE, 1, 0), 1);
+      file_job(directed_job(3, ST_ZERO_OPERAND, 0, 0), 1);
+      held = jobs.size() - 1;
+      for (int unsigned t = 0; t < 3000 && !(core_job[1] == held && res_done_valid[1]); t++) begin
+        @(posedge clk);
+      end
+      repeat (2) @(posedge clk);
+      check(core_job[1] == held && res_done_valid[1] && !res_slot_ready[1] && res_slot_ready[2],
+            "core 1 is not waiting with both slots busy");
+
+      takes = late_takes;
+      file_job(directed_job(0, ST_ABORTED, 0, 0), 0);
+      file_job(directed_job(1, ST_RANGE_ERROR, 0, 0), 0);
+      repeat (50) @(posedge clk);
+      check(core_queue[0].size() == 0 && core_state[0] == CORE_IDLE && late_takes > takes,
+            "core 0 result not taken after the bypass refused it");
+      check(core_job[1] == held && res_done_valid[1], "core 1 result taken into a busy slot");
+    end
+    key_hold = 0;
+    run_jobs(0, 20_000);
+
+    // BYPASS BUSY
+    // Every core offers ABORTED results back to back while the error path
+    // competes for the merge, so a result often meets its bypass still
+    // holding the record or packet of the one before.
+    for (int unsigned i = 0; i < 8; i++) begin
+      int c;
+      for (int unsigned k = 0; k < NUM_CORES; k++) begin
+        c = open_context(i + k);
+        if (c >= 0) file_job(directed_job(c, ST_ABORTED, i % 3 == 0, 0), k);
+      end
+      c = open_context(i);
+      if (c >= 0) file_job(directed_job(c, ST_BAD_OPCODE, 0, 1), 0);
+    end
+    run_jobs(0, 20_000);
+    directed = 0;
+    back_to_back = 0;
+    check(slot_waits > 0 && late_takes > 0 && bypass_waits > 0, $sformatf(
+          "%0d cycles waiting for a slot, %0d late takes, %0d cycles waiting for the bypass",
+          slot_waits, late_takes, bypass_waits));
+    $display("cycles waiting for a slot %0d, late takes %0d, cycles waiting for the bypass %0d",
+             slot_waits, late_takes, bypass_waits);
 
     for (int unsigned i = 0; i < 4; i++) begin
       check(counts_seen[i] == counts_expected[i], $sformatf(
