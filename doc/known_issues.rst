@@ -112,10 +112,15 @@ before the ring step, which adds about a minute).
   one core of the loaded machine passed steps 0 to 21 and was stopped after
   40 minutes, with step 22 still with the solver after 10 minutes. It is in
   ``make formal`` only.
-- The ring properties, AbortEnds included, run as SVA in ``unit_ring`` but
-  are not bound in the top-level testbench. Their abort bound is the one of
-  the two-context harness, not the specification's ``C + k*L + S``, so the
-  top tests check that bound from the ports instead.
+- Every top-level build binds the ring and completion ordering properties.
+  There AbortEnds counts the cycles in which the ring holds the context in
+  ABORTING, against ``C + k*L + S`` with ``L`` and ``S`` as seen so far. The
+  cycles from the accepted abort write to ABORTING, and from its end to the
+  register read, are checked only at the ports by the abort tests.
+  ``unit_ring`` keeps its bound of 1,024 cycles and the proofs theirs of 37.
+- ``S`` is taken from the key manager model, which knows the context of each
+  result packet from its own plans, because the key result stream carries
+  only the request ID.
 - The abort bound of the interface specification is worked out by reading
   ``slx_ring``, ``slx_stage``, ``slx_cpl`` and ``slx_dma``, counting each burst
   that can be answered before the last record of the context as one memory
@@ -134,8 +139,9 @@ before the ring step, which adds about a minute).
 - ``abort_flood`` drives that bypass case at the ports. The aborting
   context has ``J - 1`` records in the reorder storage behind a job held on
   a halted core, and every other context keeps records arriving in order
-  while the memory holds WREADY low in 95% of cycles. We ran it alone on
-  each build of the top list with two or more contexts, as
+  while the memory holds WREADY low in 95% of cycles. Before the ordering
+  properties were bound in the top-level builds, we ran it alone on each
+  build of the top list with two or more contexts, as
   ``scripts/top_tests.sh`` runs it (seed 1). Every abort ended within the
   bound, and the last record of the aborting context never waited behind
   more write bursts than the write terms of ``k``. After its first record,
@@ -144,7 +150,6 @@ before the ring step, which adds about a minute).
   the one pattern of stimulus that the test applies, and it is not a limit.
   A bypass that wins against a stored record in some other timing has not
   been ruled out.
-
   ======  =====  ========  ==============  ========  ============  ===========  ===========
   W       Cores  Contexts  Abort (cycles)  Bound     Writes ahead  Write terms  Longest run
   ======  =====  ========  ==============  ========  ============  ===========  ===========
@@ -164,6 +169,29 @@ before the ring step, which adds about a minute).
   90 to 451 cycles. Run by hand with the testbench seeds 2 to 5 (``+SEED``) at W = 64
   with one and two cores and at W = 256 with one and two cores, the aborts
   took 504 to 2,792 cycles and the longest run stayed at 7.
+- ``check:top_abort_flood_c1_w64``, ``check:top_abort_flood_c2_w64``,
+  ``check:top_abort_flood_c1_w256``, ``check:top_abort_flood_c2_w256`` and
+  ``check:top_abort_flood_c3_w512_x16``: StoredPosted of ``slx_cpl_reorder``
+  fails in ``abort_flood`` now that the property is bound in the top-level
+  builds. The next record of one context is stored but is not read within
+  ``PostCycles`` cycles with the output ready (8, or NUM_CTX in the build
+  with 16 contexts). In the W = 64 one-core run every context had a record
+  stored at that point. The likely cause is the bypass case above, with
+  records that arrive in order taking the post FIFO ahead of stored ones,
+  but this has not been traced in the RTL. The test stops at the failure,
+  so the end of the abort is not reached. The table gives the runs of
+  ``scripts/top_tests.sh`` (seed 1) in testbench cycles, the abort being
+  issued right after the cycle in the last column.
+
+  ======  =====  ========  =======  ==========  ============
+  W       Cores  Contexts  Context  Failure     Abort issued
+  ======  =====  ========  =======  ==========  ============
+  64      1      8         1        1,006       876
+  64      2      8         6        1,919       1,607
+  256     1      8         1        1,215       1,029
+  256     2      8         2        2,229       1,912
+  512     3      16        9        6,074       6,063
+  ======  =====  ========  =======  ==========  ============
 - ``check:formal_order_pdr``: both tasks time out undecided. The cpl task
   ran 30 minutes on one shared core, proved 3 of its 13 assertions and
   reached frame 16 on the rest. The ring task on the current ring, with the

@@ -57,6 +57,10 @@ Testbench
 - The top module checks that no ready or valid output is high during reset or
   in the first cycle after ``rst_ni`` rises, and that RREADY and BREADY stay
   high afterwards.
+- Every build binds the ordering properties of ``slx_ring`` and
+  ``slx_cpl_reorder`` (PopInOrder, PopReserved, AbortEnds, OutAccepted,
+  OutInOrder and StoredPosted, listed under Ordering proofs), so they run in
+  every top-level test. AbortEnds takes the bound given under Abort bound.
 - The interrupt model of ``irq`` applies the coalescing rule of the
   interface specification to the record write responses seen on the bus.
   Every enabled event must raise ``irq_o`` in exactly the cycle that the
@@ -158,6 +162,17 @@ of the aborting context is open. The bound is checked at the end of the run,
 when ``L`` is final, and it fails when a read accepted after the bound still
 returned ABORTING. Each abort prints a line ``SLX_ABORT`` with its length and
 bound.
+
+The same bound holds in every top-level test through the AbortEnds property
+of the ring. ``slx_tb_pkg`` holds the one definition of ``C`` and ``k`` for a
+build, which the abort tests call and the bind passes to the property as
+parameters. The memory model hands ``L`` to the property, and the key manager
+model keeps a count of ``S`` for every context, from which the property takes
+the part since the abort began. The property counts the cycles in which the
+ring holds the context in ABORTING and fails in the first cycle that reaches
+``C + k*L + S``, with ``L`` and ``S`` as seen so far. Note that it starts a few
+cycles after the abort write is accepted and ends before the register read
+that sees the new state, so the port-level check above remains the exact one.
 
 - ``abort_blocked`` fills every core and staging slot of context 1 with
   constant-time jobs of the build width (at most three cores, because the
@@ -753,8 +768,9 @@ handshake rules by assumptions.
 
 The properties sit in ``formal/slx_fv_order_cpl_props.sv`` and
 ``formal/slx_fv_order_ring_props.sv``. Each is written as an immediate
-assertion under ``FORMAL`` and as concurrent SVA otherwise, and the bind
-files add the SVA form to ``unit_cpl`` and ``unit_ring``.
+assertion under ``FORMAL`` and as concurrent SVA otherwise. The bind files
+next to them add the SVA form to ``unit_cpl`` and ``unit_ring``, and every
+top-level build binds it as well (``dv/top/slx_tb_bind.sv`` for the ring).
 
 ==============================  ==========  =================================================
 Property                        Harness     Rule
@@ -762,15 +778,17 @@ Property                        Harness     Rule
 OutAccepted                     order_cpl   A record leaves only for an entry taken in
 OutInOrder                      order_cpl   Records leave in sequence order per context
 StoredPosted                    order_cpl   A stored expected entry is read within 4 ready
-                                            cycles (8 in simulation)
+                                            cycles (8 in simulation, NUM_CTX in builds
+                                            with more contexts)
 Payload and drain               order_cpl   Each record carries its own tag, and every entry
                                             is out after 6 quiet cycles with ready held
 PopInOrder                      order_ring  Descriptors leave the fetch buffer in sequence
                                             order per context
 PopReserved                     order_ring  Each one has a reserved slot without a record
-AbortEnds                       order_ring  ABORTING lasts under 37 cycles (1,024 in
-                                            simulation), reached only by
-                                            ``order_ring_deep``
+AbortEnds                       order_ring  ABORTING lasts under 37 cycles, reached only
+                                            by ``order_ring_deep`` (1,024 in
+                                            ``unit_ring``, ``C + k*L + S`` in the
+                                            top-level tests)
 ==============================  ==========  =================================================
 
 The payload and drain checks need the producer model, so they exist only in

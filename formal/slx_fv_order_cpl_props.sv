@@ -2,14 +2,16 @@
 `include "slx_assert.svh"
 
 // Simulation lets the output stall at random, so its bound is loose. The proof
-// harness sets a tight one.
+// harness sets a tight one. The bound counts ready cycles from stored to read. A
+// stored entry can wait for one read of every other context, so builds with more
+// contexts raise it to NUM_CTX.
 `ifndef SLX_FV_POST_CYCLES
 `define SLX_FV_POST_CYCLES 8
 `endif
 
 module slx_fv_order_cpl_props #(
     parameter int unsigned NUM_CTX = 8,
-    parameter int unsigned PostCycles = `SLX_FV_POST_CYCLES,  // ready cycles from stored to read
+    parameter int unsigned PostCycles = NUM_CTX > `SLX_FV_POST_CYCLES ? NUM_CTX : `SLX_FV_POST_CYCLES,
     localparam int unsigned CtxIdxBits = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1
 ) (
     input logic clk_i,

@@ -1,4 +1,4 @@
-// Binds the acceptance order and abort properties into every slx_ring.
+// Binds the acceptance order and abort properties, with a fixed abort bound, into every slx_ring.
 bind slx_ring slx_fv_order_ring_props #(
     .NUM_CTX(NUM_CTX)
 ) u_fv_order (
@@ -11,5 +11,7 @@ bind slx_ring slx_fv_order_ring_props #(
     .disp_seq_i(fetched_disp_job.seq),
     .err_pop_i (pop_to_err),
     .err_ctx_i (fetched_err_job.ctx),
-    .err_seq_i (fetched_err_job.seq)
+    .err_seq_i (fetched_err_job.seq),
+    .latency_i ('0),
+    .stalls_i  ('0)
 );

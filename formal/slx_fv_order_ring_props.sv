@@ -9,7 +9,8 @@
 
 module slx_fv_order_ring_props #(
     parameter int unsigned NUM_CTX = 8,
-    parameter int unsigned AbortCycles = `SLX_FV_ABORT_CYCLES  // longest abort
+    parameter int unsigned AbortCycles = `SLX_FV_ABORT_CYCLES,  // longest abort, C of the full bound
+    parameter int unsigned AbortBursts = 0  // k of the full bound, 0 for a fixed bound
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -21,12 +22,16 @@ module slx_fv_order_ring_props #(
     input logic [slx_pkg::IndexBits-1:0] disp_seq_i,
     input logic err_pop_i,  // descriptor leaves the buffer for the error path
     input logic [slx_pkg::CtxBits-1:0] err_ctx_i,
-    input logic [slx_pkg::IndexBits-1:0] err_seq_i
+    input logic [slx_pkg::IndexBits-1:0] err_seq_i,
+
+    input logic [31:0] latency_i,  // L, longest burst latency so far
+    input logic [NUM_CTX-1:0][31:0] stalls_i  // S, running count per context
 );
 
   import slx_pkg::*;
 
-  localparam int unsigned AbortBits = $clog2(AbortCycles + 2);
+  localparam bit FullBound = AbortBursts != 0;
+  localparam int unsigned AbortBits = FullBound ? 32 : $clog2(AbortCycles + 2);
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : gen_ctx
     logic [IndexBits-1:0] cq_mask;
@@ -38,6 +43,7 @@ module slx_fv_order_ring_props #(
     logic aborting;
     logic [IndexBits-1:0] next_seq_q;
     logic [AbortBits-1:0] abort_cycles_q;
+    logic abort_over;
 
     assign cq_mask = IndexBits'((32'd2 << cfg_i[c].cq_log2) - 1);
     assign outstanding = (status_i[c].cq_reserved - status_i[c].cq_tail) & cq_mask;
@@ -46,6 +52,25 @@ module slx_fv_order_ring_props #(
     assign pop_here = (disp_pop_i && 32'(disp_ctx_i) == c) || (err_pop_i && 32'(err_ctx_i) == c);
     assign pop_seq = (err_pop_i && 32'(err_ctx_i) == c) ? err_seq_i : disp_seq_i;
     assign aborting = status_i[c].state == CTX_ABORTING;
+
+    // ABORT LIMIT
+    if (FullBound) begin : gen_full
+      logic [31:0] stalls_base_q;  // S count when ABORTING began
+      logic [63:0] limit;
+
+      // Both L and S only grow during an abort, so the limit is checked every
+      // cycle with the values seen so far. It is never looser than the same
+      // bound taken at the end of the run.
+      assign limit = 64'(AbortCycles) + 64'(AbortBursts) * 64'(latency_i) + 64'(stalls_i[c] - stalls_base_q);
+      assign abort_over = 64'(abort_cycles_q) >= limit;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) stalls_base_q <= '0;
+        else if (!aborting) stalls_base_q <= stalls_i[c];
+      end
+    end else begin : gen_fixed
+      assign abort_over = 32'(abort_cycles_q) >= AbortCycles;
+    end
 
     // SHADOW SEQUENCE
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -56,7 +81,8 @@ module slx_fv_order_ring_props #(
         if (enable_rise) next_seq_q <= '0;
         else if (pop_here) next_seq_q <= (next_seq_q + 1'b1) & cq_mask;
         if (!aborting) abort_cycles_q <= '0;
-        else if (32'(abort_cycles_q) <= AbortCycles) abort_cycles_q <= abort_cycles_q + 1'b1;
+        else if (FullBound ? !(&abort_cycles_q) : 32'(abort_cycles_q) <= AbortCycles)
+          abort_cycles_q <= abort_cycles_q + 1'b1;
       end
     end
 
@@ -66,13 +92,13 @@ module slx_fv_order_ring_props #(
       if (rst_ni) begin
         if (pop_here) assert (pop_seq == next_seq_q);
         if (pop_here) assert (pop_offset < outstanding);
-        assert (32'(abort_cycles_q) < AbortCycles);
+        assert (!abort_over);
       end
     end
 `else
     `SLX_ASSERT(PopInOrder, pop_here |-> pop_seq == next_seq_q, clk_i, rst_ni)
     `SLX_ASSERT(PopReserved, pop_here |-> pop_offset < outstanding, clk_i, rst_ni)
-    `SLX_ASSERT(AbortEnds, 32'(abort_cycles_q) < AbortCycles, clk_i, rst_ni)
+    `SLX_ASSERT(AbortEnds, !abort_over, clk_i, rst_ni)
 `endif
   end
 

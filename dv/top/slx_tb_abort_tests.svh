@@ -152,24 +152,12 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
   endtask
 
   // ABORT BOUND
-  function int unsigned ceil_log2(int unsigned value);
-    int unsigned bits = 0;
-    while ((1 << bits) < value) bits++;
-    return bits;
-  endfunction
-
   function int unsigned bound_k();
-    int unsigned nc = env.num_cores;
-    int unsigned field_beats = (env.build_width + 2 + 127) / 128;
-    int unsigned bursts = (3 * field_beats + 15) / 16 + 1;
-    return 16 + 8 * nc + 16 * bursts + (2 * nc + 4 + env.credit_jobs * env.num_ctx) * (bursts + 1);
+    return slx_tb_bound_k(env.build_width, env.num_cores, env.num_ctx, env.credit_jobs);
   endfunction
 
   function int unsigned bound_c();
-    int unsigned nc = env.num_cores;
-    int unsigned field_beats = (env.build_width + 2 + 127) / 128;
-    int unsigned z_core = (1 << ceil_log2(2 * field_beats + 4)) + 2;
-    return 200 + z_core + 3 * nc * (nc + 1) * (9 * field_beats + 2) + 16 * bound_k();
+    return slx_tb_bound_c(env.build_width, env.num_cores, env.num_ctx, env.credit_jobs);
   endfunction
 
   // A wait gives up just past the bound of the latency seen so far, so that a

@@ -66,4 +66,7 @@ interface slx_tb_axi_if (
     w_q        <= '{wdata, wstrb, wlast};
   end
 
+  // ABORT BOUND TERMS
+  int unsigned worst_latency;  // L, kept by the memory model
+
 endinterface

@@ -251,6 +251,7 @@ class slx_tb_key;
 
   // RESET
   function void clear();
+    vif.out_stalls = '0;
     foreach (open[i]) begin
       if (open[i] != null) cut++;
       open[i] = null;
@@ -408,12 +409,13 @@ class slx_tb_key;
   // ABORT STALLS
   // A packet is open from the edge its first word is presented until its final
   // word is taken.
-  function bit packet_open(int c);
+  function bit [CtxMax-1:0] open_packets();
+    bit [CtxMax-1:0] contexts = '0;
     foreach (open[i])
-    if (open[i] != null && open[i].plan.job != null && open[i].plan.job.ctx == c &&
+    if (open[i] != null && open[i].plan.job != null &&
         (open[i].packet.size() != 0 || (vif.out_valid_q && vif.out_q[76:73] == i)))
-      return 1'b1;
-    return 1'b0;
+      contexts[open[i].plan.job.ctx] = 1'b1;
+    return contexts;
   endfunction
 
   function int unsigned stalls_between(longint unsigned first, longint unsigned last);
@@ -424,7 +426,11 @@ class slx_tb_key;
 
   // EDGE PROCESSING
   function void sample ();
-    if (abort_ctx >= 0 && !out_ready_last && packet_open(abort_ctx)) abort_stalls.push_back(slx_tb_cycle);
+    if (!out_ready_last) begin
+      bit [CtxMax-1:0] stalled = open_packets();
+      if (abort_ctx >= 0 && stalled[abort_ctx]) abort_stalls.push_back(slx_tb_cycle);
+      foreach (stalled[c]) if (stalled[c]) vif.out_stalls[c] = vif.out_stalls[c] + 1;
+    end
     // an ID is never issued while a word of its ended request waits on the stream
     stale_id = in_driven && in_word.stale ? in_word.id : -1;
     if (stale_id >= 0 && vif.req_valid_q && vif.req_q[41:38] == stale_id)

@@ -361,6 +361,7 @@ class slx_tb_mem;
         sample ();
         drive();
       end
+      vif.worst_latency = worst_latency;
     end
   endtask
 

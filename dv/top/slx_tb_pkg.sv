@@ -71,6 +71,33 @@ package slx_tb_pkg;
     $display("[%0d] %s", slx_tb_cycle, message);
   endfunction
 
+  // ABORT BOUND
+  // Terms of C + k*L + S in the interface specification, for one build. The
+  // abort tests and the AbortEnds property of the ring both take them from here.
+  function automatic int unsigned slx_tb_field_beats(int unsigned width);
+    return (width + 2 + 127) / 128;
+  endfunction
+
+  function automatic int unsigned slx_tb_bound_k_writes(int unsigned width, int unsigned cores, int unsigned contexts,
+                                                        int unsigned credit_jobs);
+    int unsigned bursts = (3 * slx_tb_field_beats(width) + 15) / 16 + 1;
+    return 16 * bursts + (2 * cores + 4 + credit_jobs * contexts) * (bursts + 1);
+  endfunction
+
+  function automatic int unsigned slx_tb_bound_k(int unsigned width, int unsigned cores, int unsigned contexts,
+                                                 int unsigned credit_jobs);
+    return 16 + 8 * cores + slx_tb_bound_k_writes(width, cores, contexts, credit_jobs);
+  endfunction
+
+  function automatic int unsigned slx_tb_bound_c(int unsigned width, int unsigned cores, int unsigned contexts,
+                                                 int unsigned credit_jobs);
+    int unsigned field_beats = slx_tb_field_beats(width);
+    int unsigned z_core = (1 << $clog2(2 * field_beats + 4)) + 2;
+    return 200 + z_core + 3 * cores * (cores + 1) * (9 * field_beats + 2) + 16 * slx_tb_bound_k(
+        width, cores, contexts, credit_jobs
+    );
+  endfunction
+
   // ZEROIZATION WATCH
   // The testbench module samples the slot storage of every core from the arm
   // request to the first AW of a record in [low, high).
