@@ -170,18 +170,23 @@ before the ring step, which adds about a minute).
   with one and two cores and at W = 256 with one and two cores, the aborts
   took 504 to 2,792 cycles and the longest run stayed at 7.
 - ``check:top_abort_flood_c1_w64``, ``check:top_abort_flood_c2_w64``,
-  ``check:top_abort_flood_c1_w256``, ``check:top_abort_flood_c2_w256`` and
-  ``check:top_abort_flood_c3_w512_x16``: StoredPosted of ``slx_cpl_reorder``
-  fails in ``abort_flood`` now that the property is bound in the top-level
-  builds. The next record of one context is stored but is not read within
-  ``PostCycles`` cycles with the output ready (8, or NUM_CTX in the build
-  with 16 contexts). In the W = 64 one-core run every context had a record
+  ``check:top_abort_flood_c1_w256``, ``check:top_abort_flood_c2_w256``,
+  ``check:top_abort_flood_c3_w512_x16``, ``check:top_abort_flood_c2_w1024``
+  and ``check:top_abort_flood_c1_w2048_x16``: StoredPosted of
+  ``slx_cpl_reorder`` fails in ``abort_flood`` on every build that runs it,
+  now that the property is bound in the top-level builds. The next record
+  of one context is stored but is not read within ``PostCycles`` cycles
+  with the output ready (8, or NUM_CTX in the builds with 16 contexts). In the W = 64 one-core run every context had a record
   stored at that point. The likely cause is the bypass case above, with
   records that arrive in order taking the post FIFO ahead of stored ones,
-  but this has not been traced in the RTL. The test stops at the failure,
-  so the end of the abort is not reached. The table gives the runs of
-  ``scripts/top_tests.sh`` (seed 1) in testbench cycles, the abort being
-  issued right after the cycle in the last column.
+  but this has not been traced in the RTL. The table gives the first
+  failure in the runs of ``scripts/top_tests.sh`` (seed 1), in testbench
+  cycles, with the abort issued right after the cycle in the last column.
+  Runs now go on past a failed assertion. Run that way at W = 64 with one
+  core, StoredPosted failed 29 times on all 8 contexts and the abort ended
+  after 992 cycles, inside its bound of 26,796. At W = 2,048 it failed 45
+  times on all 16 contexts and the abort ended after 1,110 cycles, inside
+  56,740. The test's own checks passed in both runs, and AbortEnds held.
 
   ======  =====  ========  =======  ==========  ============
   W       Cores  Contexts  Context  Failure     Abort issued
@@ -191,6 +196,8 @@ before the ring step, which adds about a minute).
   256     1      8         1        1,215       1,029
   256     2      8         2        2,229       1,912
   512     3      16        9        6,074       6,063
+  1,024   2      8         6        5,450       1,853
+  2,048   1      16        11       1,676       1,416
   ======  =====  ========  =======  ==========  ============
 - ``check:formal_order_pdr``: both tasks time out undecided. The cpl task
   ran 30 minutes on one shared core, proved 3 of its 13 assertions and

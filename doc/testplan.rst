@@ -78,7 +78,9 @@ writes the job set of a test as a vector file before the run and checks every
 line against ``math.gcd``, ``pow(x, -1, m)`` and the Bezout identity in exact
 integers. Descriptor checks are predicted by the testbench from the
 specification. Every test ends with ``TEST name PASS`` or ``TEST name FAIL``
-and the first error, and a watchdog fails a test that hangs.
+and the first error, and a watchdog fails a test that hangs. A failed
+assertion prints an error line, which fails the check, and the run goes on
+to its end so that its coverage data is still written.
 
 Tests and cover points
 ----------------------
@@ -169,7 +171,7 @@ build, which the abort tests call and the bind passes to the property as
 parameters. The memory model hands ``L`` to the property, and the key manager
 model keeps a count of ``S`` for every context, from which the property takes
 the part since the abort began. The property counts the cycles in which the
-ring holds the context in ABORTING and fails in the first cycle that reaches
+ring holds the context in ABORTING and fails as soon as they exceed
 ``C + k*L + S``, with ``L`` and ``S`` as seen so far. Note that it starts a few
 cycles after the abort write is accepted and ends before the register read
 that sees the new state, so the port-level check above remains the exact one.
@@ -332,6 +334,13 @@ W       Cores  Contexts  Tests
 2,048   1      16        smoke, random_jobs (12 jobs), abort, ct_compare (12),
                          abort_blocked, abort_key, abort_halted, abort_flood, weights
 ======  =====  ========  ============================================================
+
+The ordering properties add little to a build. Built one at a time on one
+thread, beside each other on the loaded build machine, the W = 256 two-core
+testbench took 152 s of CPU with them and 149 s without, and the W = 512
+three-core build with 16 contexts took 295 s with them and 298 s without.
+The test runs of both builds differed by less than the spread between
+repeated runs.
 
 A job count in brackets keeps an evenly spaced subset of the test's vectors,
 to bound the run time of the wide builds. The subset of ``ct_compare`` keeps

@@ -114,9 +114,11 @@ run_one() {
   fi
   local dat=()
   [ -n "$coverage" ] && dat=("+verilator+coverage+file+build/coverage/dat/top_${test}_$name.dat")
+  # A failed assertion does not stop the run, so that the test still ends and
+  # writes its coverage data. The check fails on the error line instead.
   timeout "$TOP_TIME_LIMIT" "$dir/sim" +TEST="$test" +VECTORS="$dir/$test.vec" +SEED=1 +verilator+seed+"$TOP_SEED" \
-    +verilator+rand+reset+2 "${dat[@]}" >"$log" 2>&1
-  grep -q "^TEST $test PASS" "$log"
+    +verilator+rand+reset+2 +verilator+error+limit+1000 "${dat[@]}" >"$log" 2>&1
+  grep -q "^TEST $test PASS" "$log" && ! grep -q "%Error" "$log"
 }
 export -f run_one
 export TOP_TIME_LIMIT=$time_limit
