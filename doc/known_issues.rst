@@ -130,10 +130,15 @@ before the ring step, which adds about a minute).
   one core of the loaded machine passed steps 0 to 21 and was stopped after
   40 minutes, with step 22 still with the solver after 10 minutes. It is in
   ``make formal`` only.
-- The ring properties, AbortEnds included, run as SVA in ``unit_ring`` but
-  are not bound in the top-level testbench. Their abort bound is the one of
-  the two-context harness, not the specification's ``C + k*L + S``, so the
-  top tests check that bound from the ports instead.
+- Every top-level build binds the ring and completion ordering properties.
+  There AbortEnds counts the cycles in which the ring holds the context in
+  ABORTING, against ``C + k*L + S`` with ``L`` and ``S`` as seen so far. The
+  cycles from the accepted abort write to ABORTING, and from its end to the
+  register read, are checked only at the ports by the abort tests.
+  ``unit_ring`` keeps its bound of 1,024 cycles and the proofs theirs of 37.
+- ``S`` is taken from the key manager model, which knows the context of each
+  result packet from its own plans, because the key result stream carries
+  only the request ID.
 - The abort bound of the interface specification is worked out by reading
   ``slx_ring``, ``slx_stage``, ``slx_cpl`` and ``slx_dma``, counting each burst
   that can be answered before the last record of the context as one memory

@@ -57,6 +57,10 @@ Testbench
 - The top module checks that no ready or valid output is high during reset or
   in the first cycle after ``rst_ni`` rises, and that RREADY and BREADY stay
   high afterwards.
+- Every build binds the ordering properties of ``slx_ring`` and
+  ``slx_cpl_reorder`` (PopInOrder, PopReserved, AbortEnds, OutAccepted,
+  OutInOrder and StoredPosted, listed under Ordering proofs), so they run in
+  every top-level test. AbortEnds takes the bound given under Abort bound.
 - The interrupt model of ``irq`` applies the coalescing rule of the
   interface specification to the record write responses seen on the bus.
   Every enabled event must raise ``irq_o`` in exactly the cycle that the
@@ -74,7 +78,9 @@ writes the job set of a test as a vector file before the run and checks every
 line against ``math.gcd``, ``pow(x, -1, m)`` and the Bezout identity in exact
 integers. Descriptor checks are predicted by the testbench from the
 specification. Every test ends with ``TEST name PASS`` or ``TEST name FAIL``
-and the first error, and a watchdog fails a test that hangs.
+and the first error, and a watchdog fails a test that hangs. A failed
+assertion prints an error line, which fails the check, and the run goes on
+to its end so that its coverage data is still written.
 
 Tests and cover points
 ----------------------
@@ -158,6 +164,17 @@ of the aborting context is open. The bound is checked at the end of the run,
 when ``L`` is final, and it fails when a read accepted after the bound still
 returned ABORTING. Each abort prints a line ``SLX_ABORT`` with its length and
 bound.
+
+The same bound holds in every top-level test through the AbortEnds property
+of the ring. ``slx_tb_pkg`` holds the one definition of ``C`` and ``k`` for a
+build, which the abort tests call and the bind passes to the property as
+parameters. The memory model hands ``L`` to the property, and the key manager
+model keeps a count of ``S`` for every context, from which the property takes
+the part since the abort began. The property counts the cycles in which the
+ring holds the context in ABORTING and fails as soon as they exceed
+``C + k*L + S``, with ``L`` and ``S`` as seen so far. Note that it starts a few
+cycles after the abort write is accepted and ends before the register read
+that sees the new state, so the port-level check above remains the exact one.
 
 - ``abort_blocked`` fills every core and staging slot of context 1 with
   constant-time jobs of the build width (at most three cores, because the
@@ -350,6 +367,13 @@ W       Cores  Contexts  Tests
 2,048   1      16        smoke, random_jobs (12 jobs), abort, ct_compare (12),
                          abort_blocked, abort_key, abort_halted, abort_flood, weights
 ======  =====  ========  ============================================================
+
+The ordering properties add little to a build. Built one at a time on one
+thread, beside each other on the loaded build machine, the W = 256 two-core
+testbench took 152 s of CPU with them and 149 s without, and the W = 512
+three-core build with 16 contexts took 295 s with them and 298 s without.
+The test runs of both builds differed by less than the spread between
+repeated runs.
 
 A job count in brackets keeps an evenly spaced subset of the test's vectors,
 to bound the run time of the wide builds. The subset of ``ct_compare`` keeps
@@ -828,8 +852,9 @@ handshake rules by assumptions.
 
 The properties sit in ``formal/slx_fv_order_cpl_props.sv`` and
 ``formal/slx_fv_order_ring_props.sv``. Each is written as an immediate
-assertion under ``FORMAL`` and as concurrent SVA otherwise, and the bind
-files add the SVA form to ``unit_cpl`` and ``unit_ring``.
+assertion under ``FORMAL`` and as concurrent SVA otherwise. The bind files
+next to them add the SVA form to ``unit_cpl`` and ``unit_ring``, and every
+top-level build binds it as well (``dv/top/slx_tb_bind.sv`` for the ring).
 
 ==============================  ==========  =================================================
 Property                        Harness     Rule
@@ -837,7 +862,8 @@ Property                        Harness     Rule
 OutAccepted                     order_cpl   A record leaves only for an entry taken in
 OutInOrder                      order_cpl   Records leave in sequence order per context
 StoredPosted                    order_cpl   A stored expected entry is read within 4 ready
-                                            cycles (8 in simulation)
+                                            cycles (8 in simulation, NUM_CTX in builds
+                                            with more contexts)
 StoredReadInTurn                order_cpl   A ready stored entry is read within NX cycles
                                             with a post FIFO place left
 Payload and drain               order_cpl   Each record carries its own tag, and every entry
@@ -845,9 +871,10 @@ Payload and drain               order_cpl   Each record carries its own tag, and
 PopInOrder                      order_ring  Descriptors leave the fetch buffer in sequence
                                             order per context
 PopReserved                     order_ring  Each one has a reserved slot without a record
-AbortEnds                       order_ring  ABORTING lasts under 37 cycles (1,024 in
-                                            simulation), reached only by
-                                            ``order_ring_deep``
+AbortEnds                       order_ring  ABORTING lasts under 37 cycles, reached only
+                                            by ``order_ring_deep`` (1,024 in
+                                            ``unit_ring``, ``C + k*L + S`` in the
+                                            top-level tests)
 ==============================  ==========  =================================================
 
 The simulation form of StoredReadInTurn sits in ``slx_cpl_reorder`` itself,

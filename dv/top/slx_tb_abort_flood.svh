@@ -101,9 +101,7 @@
   // The write bursts that the records of the aborting context can wait
   // behind, the write terms of k in the interface specification.
   function int unsigned bound_k_writes();
-    int unsigned field_beats = (env.build_width + 2 + 127) / 128;
-    int unsigned bursts = (3 * field_beats + 15) / 16 + 1;
-    return 16 * bursts + (2 * env.num_cores + 4 + env.credit_jobs * env.num_ctx) * (bursts + 1);
+    return slx_tb_bound_k_writes(env.build_width, env.num_cores, env.num_ctx, env.credit_jobs);
   endfunction
 
   task wait_halted(int unsigned core, int unsigned timeout);
