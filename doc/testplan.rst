@@ -862,8 +862,8 @@ Property                        Harness     Rule
 OutAccepted                     order_cpl   A record leaves only for an entry taken in
 OutInOrder                      order_cpl   Records leave in sequence order per context
 StoredPosted                    order_cpl   A stored expected entry is read within 4 ready
-                                            cycles (8 in simulation, NUM_CTX in builds
-                                            with more contexts)
+                                            cycles (NX + 5 in simulation, from the
+                                            reorder term of the abort bound)
 StoredReadInTurn                order_cpl   A ready stored entry is read within NX cycles
                                             with a post FIFO place left
 Payload and drain               order_cpl   Each record carries its own tag, and every entry

@@ -1,17 +1,17 @@
 // Ordering properties of the completion reorder storage, for proofs and simulation.
 `include "slx_assert.svh"
 
-// Simulation lets the output stall at random, so its bound is loose. The proof
-// harness sets a tight one. The bound counts ready cycles from stored to read. A
-// stored entry can wait for one read of every other context, so builds with more
-// contexts raise it to NUM_CTX.
+// The bound counts ready cycles from stored to read. The proof harness sets a
+// tight one. In simulation it follows the specification: at most the 4 queued
+// records and one record of every other context are posted ahead of a stored
+// record, and one more ready cycle can pass before its read.
 `ifndef SLX_FV_POST_CYCLES
-`define SLX_FV_POST_CYCLES 8
+`define SLX_FV_POST_CYCLES 0
 `endif
 
 module slx_fv_order_cpl_props #(
     parameter int unsigned NUM_CTX = 8,
-    parameter int unsigned PostCycles = NUM_CTX > `SLX_FV_POST_CYCLES ? NUM_CTX : `SLX_FV_POST_CYCLES,
+    parameter int unsigned PostCycles = `SLX_FV_POST_CYCLES != 0 ? `SLX_FV_POST_CYCLES : NUM_CTX + 5,
     localparam int unsigned CtxIdxBits = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1
 ) (
     input logic clk_i,
