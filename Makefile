@@ -126,7 +126,7 @@ test-top:
 	@JOBS=$(JOBS) scripts/top_tests.sh
 
 # PROOFS AND MUTANTS
-FORMAL_PROOFS := shift zero algebra bezout bezout_w12 bezout_w16 termination ct order_cpl order_ring order_ring_deep order_pdr
+FORMAL_PROOFS := shift zero algebra bezout bezout_w12 bezout_w16 termination ct order_cpl order_ring order_abort order_pdr
 
 formal: results-clear
 	@$(RUN) formal_ring_step $(PYTHON) formal/ring_step.py

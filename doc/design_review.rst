@@ -190,7 +190,7 @@ list carries it.
        counted from the abort write and counts the writes queued ahead of
        the records as ``k*L``.
      - Top test ``abort_blocked`` and the ``unit_ring`` case
-       ``abort_blocked``, AbortEnds in ``order_ring`` with the core never
+       ``abort_blocked``, AbortEnds in ``order_abort`` with the core never
        ready (``make formal``).
    * - 18
      - Every core is halted by debug and a job of B sits in a halted core's

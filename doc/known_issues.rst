@@ -99,19 +99,22 @@ before the ring step, which adds about a minute).
   write path and the notice that ``slx_cpl`` returns to the ring are modelled
   by free inputs and are not proved.
 - Both ordering proofs in ``make ci`` are bounded (``order_cpl`` at depth 13,
-  ``order_ring`` at depth 16). The core of the ring harness may now stay
-  busy for ever, and the only liveness rules are the read DMA, the error
-  path and, for a context that is aborting, the completion writer, each
-  answering within 2 cycles. AbortEnds has a bound of 37 cycles, worked out
-  from the RTL. The longest abort takes 36 cycles and ends near
-  step 47, so depth 16 does not reach it. Depth 16 took 104 s with smtbmc
-  yices on the loaded machine, and a depth-20 run was stopped after 7
-  minutes at step 19, so the CI run was cut to 16.
-- ``check:formal_order_ring_deep``: the same harness at depth 50, which
-  reaches the longest abort, has not finished. A run with smtbmc yices on
-  one core of the loaded machine passed steps 0 to 21 and was stopped after
-  40 minutes, with step 22 still with the solver after 10 minutes. It is in
-  ``make formal`` only.
+  ``order_ring`` at depth 16). The core of the ring harness may stay busy
+  for ever, and the only liveness rules are the read DMA, the error path
+  and, for a context that is aborting, the completion writer, each
+  answering within 2 cycles. Depth 16 takes 10 s with smtbmc yices now
+  that AbortEnds is left out of ``order_ring``. With it, the same depth took
+  104 s and a depth-20 run was stopped after 7 minutes at step 19, which is
+  why the CI run was cut to 16.
+- AbortEnds is proved only with a read DMA that takes each request at once
+  and returns a beat in every cycle (``order_abort``, bound 27 cycles,
+  k-induction at depth 29). With the 2-cycle read DMA of ``order_ring`` it is
+  not proved. The 37-cycle bound once worked out for that harness did not
+  count two aborted entries of the other context taking the error output
+  ahead of the last entry, as in the test plan's sequence, so it is likely
+  too short. The ring task of ``order_pdr`` still asserts it.
+- ``order_abort`` takes about 12 minutes with two solver processes, so it
+  runs in ``make formal`` and not in ``make ci``.
 - The ring properties, AbortEnds included, run as SVA in ``unit_ring`` but
   are not bound in the top-level testbench. Their abort bound is the one of
   the two-context harness, not the specification's ``C + k*L + S``, so the

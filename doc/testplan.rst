@@ -733,7 +733,7 @@ Ordering proofs
 
 The ordering properties are checked by bounded proofs on two harnesses, one
 per unit, because ``slx_ring`` and ``slx_cpl`` together were too large for
-the time we had.
+the time we had. The abort bound is proved by induction on the ring harness.
 Both use two contexts, two credits per context and rings of two slots, so
 sequence numbers count modulo 4. Every partner is a free input held to its
 handshake rules by assumptions.
@@ -750,6 +750,18 @@ handshake rules by assumptions.
   path answer within 2 cycles, the completion writer does so only for a
   context that is aborting, and a notice or failed record arrives only for a
   job that was taken.
+- ``order_abort`` runs the ``order_ring`` harness with a read DMA that takes
+  every request at once and returns a beat in every cycle while a request is
+  open (``ReadLatency = 1``). The descriptor checks are a cut point, so any
+  descriptor may be valid or invalid. AbortEnds is proved by k-induction at
+  depth 29, together with the invariants of the harness
+  (``SLX_FV_INVARIANTS``) and the ``FORMAL`` invariants of ``slx_ring`` and
+  ``slx_ring_fetched``. The harness invariants count every reserved slot
+  without a record exactly once, in the meta FIFO, the intake register, the
+  fetch buffer, the dispatch or error output or the records owed by the
+  completion writer. They also hold the indices to the ring, tie the meta
+  FIFO to the request register and the open requests of the read DMA, and
+  allow a stale eligible bit only in the cycle after a pick.
 
 The properties sit in ``formal/slx_fv_order_cpl_props.sv`` and
 ``formal/slx_fv_order_ring_props.sv``. Each is written as an immediate
@@ -768,26 +780,58 @@ Payload and drain               order_cpl   Each record carries its own tag, and
 PopInOrder                      order_ring  Descriptors leave the fetch buffer in sequence
                                             order per context
 PopReserved                     order_ring  Each one has a reserved slot without a record
-AbortEnds                       order_ring  ABORTING lasts under 37 cycles (1,024 in
-                                            simulation), reached only by
-                                            ``order_ring_deep``
+AbortEnds                       order_ring  ABORTING lasts under 27 cycles, proved in
+                                            ``order_abort`` (1,024 in simulation)
 ==============================  ==========  =================================================
 
 The payload and drain checks need the producer model, so they exist only in
 the harness. The unit tests bind the SVA form with the loose simulation
 bounds, because their partners stall for longer than the proof allows.
 
+The abort bound of the harness is worked out from the RTL. At most four
+descriptors sit in the read path and the fetch buffer together, so all 16
+beats of both descriptors of the aborted context and of two descriptors of
+the other context can still be due when the abort is requested. The other
+context's two jobs wait in the fetch buffer for the busy core, and that
+context is aborted too, so they take the error output just ahead of the last
+entry of the first context. The longest abort then runs as follows, in
+cycles after the abort request:
+
+======  ==============================================================
+Cycle   Event
+======  ==============================================================
+0       Abort request taken, ABORTING from cycle 1
+15      Last beat of the second descriptor of the context
+16      Descriptor in the intake register
+17      Entry in the fetch buffer, two older aborted entries of the
+        other context go to the error output first, 2 cycles each
+21      Entry loaded into the error output, taken by cycle 23
+24      Record owed, notice by cycle 25
+26      Tail reaches the reserved index, abort done, ACTIVE at 27
+======  ==============================================================
+
+ABORTING lasts at most 26 cycles, so AbortEnds uses a bound of 27. The
+k-induction depth of 29 covers it, because a failing step of 28 cycles or
+more must hold the start of the abort. The step starts from any state that
+meets the invariants, so the proof covers aborts that start at any cycle
+after reset. Such a state may have all 16 beats due at once, which this read
+DMA does not allow from reset, so the longest abort reachable from reset can
+be a cycle shorter. The bound is far inside ``C + k*L + S`` of the interface
+specification for this configuration, whose C term alone exceeds 1,600
+cycles.
+
 ===============  ================  ======  ==============================  ===============
 Proof file       Engine            Depth   Result                          Target
 ===============  ================  ======  ==============================  ===============
 order_cpl        abc bmc3          13      PASS in 19 s                    ``formal-ci``
-order_ring       smtbmc yices      16      PASS in 104 s                   ``formal-ci``
-order_ring_deep  smtbmc yices      50      stopped at step 22, 40 min      ``formal``
+order_ring       smtbmc yices      16      PASS in 10 s                    ``formal-ci``
+order_abort      smtbmc yices      29      PASS in 734 s, k-induction      ``formal``
 order_pdr        abc pdr           none    TIMEOUT, see known issues       ``formal``
 ===============  ================  ======  ==============================  ===============
 
 Times are wall-clock for ``make formal-ci`` on one core of the build
-machine. ``make ci`` runs ``make formal-ci``, which also holds the ring
+machine, and for ``order_abort`` with its base case and induction step on
+two cores. ``make ci`` runs ``make formal-ci``, which also holds the ring
 step and the shift, zero-detect and algebra proofs. As a check of the harness, a copy of ``slx_cpl_reorder`` that never
 clears a present bit after its read fails ``order_cpl`` at step 11.
 

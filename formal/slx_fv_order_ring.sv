@@ -8,7 +8,8 @@ module slx_fv_order_ring
     parameter int unsigned NUM_CTX = 2,
     parameter int unsigned CreditJobs = 2,
     parameter int unsigned RingLog2 = 1,
-    parameter int unsigned Latency = 2  // partner answers within this many cycles
+    parameter int unsigned Latency = 2,  // partner answers within this many cycles
+    parameter int unsigned ReadLatency = Latency  // the same for the read DMA
 ) (
     input logic                    clk_i,
     input logic [NUM_CTX-1:0]      doorbell_i,
@@ -219,8 +220,8 @@ module slx_fv_order_ring
     if (rst_ni) begin
       if (beat_valid_i) assume (queue_count_q != '0);
       if (notice_valid_i) assume (32'(notice_ctx_i) < NUM_CTX && owed_q[notice_ctx_i] != '0);
-      assume (32'(req_wait_q) < Latency);
-      assume (32'(beat_wait_q) < Latency);
+      assume (32'(req_wait_q) < ReadLatency);
+      assume (32'(beat_wait_q) < ReadLatency);
       if (disp_valid[0]) assume (disp_ready_i);
       assume (32'(err_wait_q) < Latency);
       for (int unsigned c = 0; c < NUM_CTX; c++) begin
@@ -235,5 +236,111 @@ module slx_fv_order_ring
 
   logic unused_job;
   assign unused_job = ^{disp_job, err_job, rd_req};
+
+`ifdef SLX_FV_INVARIANTS
+  // INDUCTION INVARIANTS
+  // Every reserved slot without a record is counted once, in the meta FIFO, the intake
+  // register, the fetch buffer, an output register or the owed records. With the index
+  // ranges and the request pipeline below, this lets the abort bound close by induction.
+  localparam int unsigned MetaSlots = 4;
+  localparam int unsigned Entries = 4;
+
+  logic [2:0] meta_count;
+  logic [MetaSlots-1:0] meta_held;
+  logic [MetaSlots-1:0][CtxBits-1:0] meta_ctx;
+  logic [Entries-1:0] entry_valid;
+  logic [Entries-1:0][CtxBits-1:0] entry_ctx;
+  logic [NUM_CTX-1:0][3:0] requested;
+  logic [NUM_CTX-1:0][3:0] held;
+  logic [NUM_CTX-1:0][IndexBits-1:0] outstanding;
+  logic [NUM_CTX-1:0][IndexBits-1:0] fetch_ahead;
+  logic [NUM_CTX-1:0] active;
+
+  assign meta_count  = u_ring.u_meta_fifo.write_ptr_q - u_ring.u_meta_fifo.read_ptr_q;
+  assign entry_valid = u_ring.u_fetched.valid_q;
+
+  always_comb begin
+    for (int unsigned j = 0; j < MetaSlots; j++) begin
+      meta_held[j] = 3'(2'(j - 32'(u_ring.u_meta_fifo.read_ptr_q[1:0]))) < meta_count;
+      meta_ctx[j]  = u_ring.u_meta_fifo.storage_q[j].ctx;
+    end
+    for (int unsigned e = 0; e < Entries; e++) entry_ctx[e] = u_ring.u_fetched.job_q[e].ctx;
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      requested[c] = '0;
+      for (int unsigned j = 0; j < MetaSlots; j++) begin
+        requested[c] += 4'(meta_held[j] && 32'(meta_ctx[j]) == c);
+      end
+
+      held[c] = requested[c] + 4'(owed_q[c]);
+      for (int unsigned e = 0; e < Entries; e++) begin
+        held[c] += 4'(entry_valid[e] && 32'(entry_ctx[e]) == c);
+      end
+      held[c] += 4'(u_ring.u_fetched.intake_valid_q && 32'(u_ring.u_fetched.intake_ctx_q) == c);
+      held[c] += 4'(u_ring.disp_valid_q[0] && 32'(u_ring.disp_job_q.ctx) == c);
+      held[c] += 4'(u_ring.err_valid_q && 32'(u_ring.err_job_q.ctx) == c);
+
+      outstanding[c] = (status[c].cq_reserved - status[c].cq_tail) & index_mask;
+      fetch_ahead[c] = (u_ring.sq_fetch_q[c] - status[c].sq_head) & index_mask;
+      active[c] = status[c].state != CTX_DISABLED;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      // slot accounting
+      for (int unsigned c = 0; c < NUM_CTX; c++) begin
+        assert (IndexBits'(held[c]) == outstanding[c]);
+        assert (IndexBits'(requested[c]) == fetch_ahead[c]);
+        assert (32'(owed_q[c]) <= CreditJobs);
+      end
+      for (int unsigned j = 0; j < MetaSlots; j++) begin
+        if (meta_held[j]) assert (32'(meta_ctx[j]) < NUM_CTX);
+      end
+      for (int unsigned e = 0; e < Entries; e++) begin
+        if (entry_valid[e]) begin
+          assert (32'(entry_ctx[e]) < NUM_CTX);
+          assert (u_ring.u_fetched.ctx_hot_q[e] == NUM_CTX'(1) << entry_ctx[e]);
+        end
+      end
+      if (u_ring.u_fetched.intake_valid_q) assert (32'(u_ring.u_fetched.intake_ctx_q) < NUM_CTX);
+      if (u_ring.disp_valid_q[0]) assert (32'(u_ring.disp_job_q.ctx) < NUM_CTX);
+      if (u_ring.err_valid_q) assert (32'(u_ring.err_job_q.ctx) < NUM_CTX);
+
+      // index ranges
+      for (int unsigned c = 0; c < NUM_CTX; c++) begin
+        assert ((sq_tail_q[c] & ~index_mask) == '0 && (cq_head_q[c] & ~index_mask) == '0);
+        assert ((status[c].sq_head & ~index_mask) == '0 && (status[c].cq_tail & ~index_mask) == '0);
+        assert ((u_ring.sq_fetch_q[c] & ~index_mask) == '0);
+        assert ((status[c].cq_reserved & ~index_mask) == '0);
+        assert (((sq_tail_q[c] - status[c].sq_head) & index_mask) <= (1 << RingLog2));
+        assert (fetch_ahead[c] <= ((sq_tail_q[c] - status[c].sq_head) & index_mask));
+        assert (((status[c].cq_tail - cq_head_q[c]) & index_mask) <=
+                ((status[c].cq_reserved - cq_head_q[c]) & index_mask));
+        if (!active[c]) begin
+          assert (sq_tail_q[c] == '0 && cq_head_q[c] == '0 && u_ring.sq_fetch_q[c] == '0);
+          assert (status[c].sq_head == '0 && status[c].cq_tail == '0);
+          assert (status[c].cq_reserved == '0 && owed_q[c] == '0);
+        end
+      end
+
+      // request pipeline
+      assert (32'(meta_count) == 32'(u_ring.pick_valid_q) + 32'(u_ring.req_valid_q) +
+              32'(queue_count_q));
+      assert (queue_count_q != '0 || beat_q == '0);
+      assert (active == '0 || u_ring.u_meta_fifo.active_q);
+      assert (u_ring.cur_q != '0 && (u_ring.cur_q & (u_ring.cur_q - 1'b1)) == '0);
+
+      // A registered eligible bit is stale only in the cycle after a pick.
+      for (int unsigned c = 0; c < NUM_CTX; c++) begin
+        if (u_ring.eligible_q[c] && !u_ring.pick_valid_q && status[c].state == CTX_ACTIVE) begin
+          assert (u_ring.fetchable[c]);
+        end
+      end
+    end
+  end
+`endif
 
 endmodule

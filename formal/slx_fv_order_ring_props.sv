@@ -64,9 +64,9 @@ module slx_fv_order_ring_props #(
 `ifdef FORMAL
     always @(posedge clk_i) begin
       if (rst_ni) begin
-        if (pop_here) assert (pop_seq == next_seq_q);
-        if (pop_here) assert (pop_offset < outstanding);
-        assert (32'(abort_cycles_q) < AbortCycles);
+        if (pop_here) PopInOrder : assert (pop_seq == next_seq_q);
+        if (pop_here) PopReserved : assert (pop_offset < outstanding);
+        AbortEnds : assert (32'(abort_cycles_q) < AbortCycles);
       end
     end
 `else
