@@ -64,8 +64,8 @@ depths and times in the test plan. It is not part of ``make ci`` because the
 constant-time proof takes up to 85 minutes per task, the Bezout run proof
 about 20 minutes and the wide run proofs 40 minutes each. The ring step, the
 shift, zero-detect and algebra proofs and the two bounded ordering proofs run
-in ``make ci`` through ``make formal-ci`` (93 s in all on a loaded machine
-before the ring step, which adds about a minute).
+in ``make ci`` through ``make formal-ci`` (24 s in all before the ring
+step, which adds about a minute).
 
 - No proof asserts the Bezout identities on every cycle directly. They are
   closed by the chain of links in the test plan, at W = 8 for the links that
@@ -111,8 +111,11 @@ before the ring step, which adds about a minute).
   k-induction at depth 29). With the 2-cycle read DMA of ``order_ring`` it is
   not proved. The 37-cycle bound once worked out for that harness did not
   count two aborted entries of the other context taking the error output
-  ahead of the last entry, as in the test plan's sequence, so it is likely
-  too short. The ring task of ``order_pdr`` still asserts it.
+  ahead of the last entry. Counted by hand as in the test plan's sequence,
+  with a beat every other cycle, that abort comes to 42 cycles, so 37 is
+  likely too short. The ring task of ``order_pdr`` still asserts 37. The
+  induction at that latency was not run, because its base case alone needs
+  depth 45.
 - ``order_abort`` takes about 12 minutes with two solver processes, so it
   runs in ``make formal`` and not in ``make ci``.
 - The ring properties, AbortEnds included, run as SVA in ``unit_ring`` but
