@@ -752,9 +752,10 @@ handshake rules by assumptions.
   job that was taken.
 - ``order_abort`` runs the ``order_ring`` harness with a read DMA that takes
   every request at once and returns a beat in every cycle while a request is
-  open (``ReadLatency = 1``). The descriptor checks are a cut point, so any
-  descriptor may be valid or invalid. AbortEnds is proved by k-induction at
-  depth 29, together with the invariants of the harness
+  open (``ReadLatency = 1``). The interface specification allows such a
+  memory, and it keeps the bound short. The descriptor checks are a cut
+  point, so any descriptor may be valid or invalid. AbortEnds is proved by
+  k-induction at depth 29, together with the invariants of the harness
   (``SLX_FV_INVARIANTS``) and the ``FORMAL`` invariants of ``slx_ring`` and
   ``slx_ring_fetched``. The harness invariants count every reserved slot
   without a record exactly once, in the meta FIFO, the intake register, the

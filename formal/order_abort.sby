@@ -1,11 +1,13 @@
 # AbortEnds on the order_ring harness, unbounded, by k-induction. The read
 # DMA takes a request at once and returns one beat in every cycle while a
-# request is open. The error path and the completion writer answer within 2
-# cycles, as in order_ring. The invariants under SLX_FV_INVARIANTS count every
-# reserved slot without a record once, so the induction step starts only from
-# states in which each open slot is still on its way to a record. The
-# descriptor checks are a cut point, so any descriptor may be valid or not.
-# PopInOrder and PopReserved are left to order_ring.
+# request is open (ReadLatency = 1). The specification allows such a memory,
+# and it keeps the bound, and so the induction depth, short. The error path
+# and the completion writer answer within 2 cycles, as in order_ring. The
+# invariants under SLX_FV_INVARIANTS count every reserved slot without a
+# record once, so the induction step starts only from states in which each
+# open slot is still on its way to a record. The descriptor checks are a cut
+# point, so any descriptor may be valid or not. PopInOrder and PopReserved
+# are left to order_ring.
 # Bound: at most four descriptors sit in the read path and the fetch buffer,
 # so 16 beats can still be due at the abort and the last comes 15 cycles
 # after the abort request. That descriptor spends a cycle in the intake
@@ -13,7 +15,8 @@
 # held for a busy core, can turn to the error path when that context aborts
 # and go first, 2 cycles each. Then the entry itself takes 2 cycles on the
 # error path, its record 2 more, and the tail moves a cycle later. ABORTING
-# lasts at most 26 cycles, and the bound is 27.
+# lasts at most 26 cycles, and the bound is 27. With a bound of 26 the
+# induction step fails on exactly this sequence.
 # Depth 29: any failing step of 28 cycles or more holds the start of the
 # abort, so the step covers the longest abort from any such state.
 [options]
