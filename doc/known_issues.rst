@@ -106,18 +106,15 @@ step, which adds about a minute).
   that AbortEnds is left out of ``order_ring``. With it, the same depth took
   104 s and a depth-20 run was stopped after 7 minutes at step 19, which is
   why the CI run was cut to 16.
-- AbortEnds is proved only with a read DMA that takes each request at once
-  and returns a beat in every cycle (``order_abort``, bound 27 cycles,
-  k-induction at depth 29). With the 2-cycle read DMA of ``order_ring`` it is
-  not proved. The 37-cycle bound once worked out for that harness did not
-  count two aborted entries of the other context taking the error output
-  ahead of the last entry. Counted by hand as in the test plan's sequence,
-  with a beat every other cycle, that abort comes to 42 cycles, so 37 is
-  likely too short. The ring task of ``order_pdr`` still asserts 37. The
-  induction at that latency was not run, because its base case alone needs
-  depth 45.
-- ``order_abort`` takes about 12 minutes with two solver processes, so it
-  runs in ``make formal`` and not in ``make ci``.
+- AbortEnds is proved by ``order_abort`` with a bound of 43 cycles on the
+  ``order_ring`` harness and of 27 with a one-cycle read DMA. The 37-cycle
+  bound once worked out for that harness did not count two aborted entries
+  of the other context taking the error output ahead of the last entry.
+  Counted as in the test plan's sequence, that abort lasts 42 cycles, so 37
+  is likely too short. Only the 27-cycle bound was shown to fail one cycle
+  lower, and the ring task of ``order_pdr`` still asserts 37.
+- ``order_abort`` took 734 s (read1) and 1,328 s (read2), each with two
+  solver processes, so it runs in ``make formal`` and not in ``make ci``.
 - The ring properties, AbortEnds included, run as SVA in ``unit_ring`` but
   are not bound in the top-level testbench. Their abort bound is the one of
   the two-context harness, not the specification's ``C + k*L + S``, so the

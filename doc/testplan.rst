@@ -750,19 +750,21 @@ handshake rules by assumptions.
   path answer within 2 cycles, the completion writer does so only for a
   context that is aborting, and a notice or failed record arrives only for a
   job that was taken.
-- ``order_abort`` runs the ``order_ring`` harness with a read DMA that takes
-  every request at once and returns a beat in every cycle while a request is
-  open (``ReadLatency = 1``). The interface specification allows such a
-  memory, and it keeps the bound short. The descriptor checks are a cut
-  point, so any descriptor may be valid or invalid. AbortEnds is proved by
-  k-induction at depth 29, together with the invariants of the harness
-  (``SLX_FV_INVARIANTS``) and the ``FORMAL`` invariants of ``slx_ring`` and
-  ``slx_ring_fetched``. The harness invariants count every reserved slot
-  without a record exactly once, in the meta FIFO, the intake register, the
-  fetch buffer, the dispatch or error output or the records owed by the
-  completion writer. They also hold the indices to the ring, tie the meta
-  FIFO to the request register and the open requests of the read DMA, and
-  allow a stale eligible bit only in the cycle after a pick.
+- ``order_abort`` proves AbortEnds on the ``order_ring`` harness by
+  k-induction, in two tasks. Task ``read2`` keeps the read DMA of
+  ``order_ring``. Task ``read1`` has a read DMA that takes every request at
+  once and returns a beat in every cycle while a request is open
+  (``ReadLatency = 1``). The interface specification allows such a memory,
+  and it keeps the bound short. The descriptor checks are a cut point, so
+  any descriptor may be valid or invalid. The induction holds the invariants
+  of the harness (``SLX_FV_INVARIANTS``) and the ``FORMAL`` invariants of
+  ``slx_ring`` and ``slx_ring_fetched`` together with AbortEnds. The harness
+  invariants count every reserved slot without a record exactly once, in the
+  meta FIFO, the intake register, the fetch buffer, the dispatch or error
+  output or the records owed by the completion writer. They also hold the
+  indices to the ring, tie the meta FIFO to the request register and the
+  open requests of the read DMA, and allow a stale eligible bit only in the
+  cycle after a pick.
 
 The properties sit in ``formal/slx_fv_order_cpl_props.sv`` and
 ``formal/slx_fv_order_ring_props.sv``. Each is written as an immediate
@@ -781,8 +783,9 @@ Payload and drain               order_cpl   Each record carries its own tag, and
 PopInOrder                      order_ring  Descriptors leave the fetch buffer in sequence
                                             order per context
 PopReserved                     order_ring  Each one has a reserved slot without a record
-AbortEnds                       order_ring  ABORTING lasts under 27 cycles, proved in
-                                            ``order_abort`` (1,024 in simulation)
+AbortEnds                       order_ring  ABORTING lasts under 43 cycles, or 27 with the
+                                            one-cycle read DMA, proved in ``order_abort``
+                                            (1,024 in simulation)
 ==============================  ==========  =================================================
 
 The payload and drain checks need the producer model, so they exist only in
@@ -795,8 +798,8 @@ beats of both descriptors of the aborted context and of two descriptors of
 the other context can still be due when the abort is requested. The other
 context's two jobs wait in the fetch buffer for the busy core, and that
 context is aborted too, so they take the error output just ahead of the last
-entry of the first context. The longest abort then runs as follows, in
-cycles after the abort request:
+entry of the first context. With the one-cycle read DMA the longest abort
+then runs as follows, in cycles after the abort request:
 
 ======  ==============================================================
 Cycle   Event
@@ -811,15 +814,19 @@ Cycle   Event
 26      Tail reaches the reserved index, abort done, ACTIVE at 27
 ======  ==============================================================
 
-ABORTING lasts at most 26 cycles, so AbortEnds uses a bound of 27. The
-k-induction depth of 29 covers it, because a failing step of 28 cycles or
-more must hold the start of the abort. With the bound set to 26 by hand, the
-induction step failed after 562 s on an abort of 26 cycles that follows this
-sequence exactly, so the proof does reach the bound. The step starts from any state that
-meets the invariants, so the proof covers aborts that start at any cycle
-after reset. Such a state may have all 16 beats due at once, which this read
-DMA does not allow from reset, so the longest abort reachable from reset can
-be a cycle shorter. The bound is far inside ``C + k*L + S`` of the interface
+ABORTING lasts at most 26 cycles, so ``read1`` uses a bound of 27. The read
+DMA of ``order_ring`` may leave a cycle between beats, so the last beat can
+come at cycle 31 and the same sequence ends after 42 cycles of ABORTING,
+which gives ``read2`` a bound of 43. The depths of 29 and 45 cover the
+bounds, because a failing step longer than the bound must hold the start of
+the abort. With the ``read1`` bound set to 26 by hand, the induction step
+failed after 562 s on an abort of 26 cycles that follows this sequence
+exactly, so the proof does reach its bound. ``read2`` was not run with a
+lower bound. The step starts from any state that meets the invariants, so
+the proof covers aborts that start at any cycle after reset. Such a state
+may have all 16 beats due at once, which the one-cycle read DMA does not
+allow from reset, so the longest ``read1`` abort reachable from reset can be
+a cycle shorter. Both bounds are far inside ``C + k*L + S`` of the interface
 specification for this configuration, whose C term alone exceeds 1,600
 cycles.
 
@@ -828,13 +835,13 @@ Proof file       Engine            Depth   Result                          Targe
 ===============  ================  ======  ==============================  ===============
 order_cpl        abc bmc3          13      PASS in 19 s                    ``formal-ci``
 order_ring       smtbmc yices      16      PASS in 10 s                    ``formal-ci``
-order_abort      smtbmc yices      29      PASS in 734 s, k-induction      ``formal``
+order_abort      smtbmc yices      29, 45  PASS in 734 s and 1,328 s       ``formal``
 order_pdr        abc pdr           none    TIMEOUT, see known issues       ``formal``
 ===============  ================  ======  ==============================  ===============
 
 Times are wall-clock for ``make formal-ci`` on one core of the build
-machine, and for ``order_abort`` with its base case and induction step on
-two cores. ``make ci`` runs ``make formal-ci``, which also holds the ring
+machine, and for the two ``order_abort`` tasks (k-induction) with the base
+case and induction step of each on two cores. ``make ci`` runs ``make formal-ci``, which also holds the ring
 step and the shift, zero-detect and algebra proofs. As a check of the harness, a copy of ``slx_cpl_reorder`` that never
 clears a present bit after its read fails ``order_cpl`` at step 11.
 

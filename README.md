@@ -52,8 +52,7 @@ the canonical inverse, followed by an in-order completion record.
   every secret job in a fixed number of cycles.
 
 This is not a release. The layout flow has not yet given a clean run of
-every unit, and the abort bound of the ordering harness is proved only with
-a read DMA that answers in one cycle. `doc/known_issues.rst` lists everything that is missing or failing.
+every unit. `doc/known_issues.rst` lists everything that is missing or failing.
 
 ## Layout
 
@@ -114,7 +113,7 @@ figures to compare:
 | `make mutants` | The mutant table run against its tests, part of `make ci` |
 | `make mutant-proofs` | SymbiYosys miters of surviving mutants against the RTL, one check per row, part of `make ci` |
 | `make coverage` | The unit, core and top-level tests of `make test` built with coverage, then the line, branch and cover point check that `make ci` also runs |
-| `make formal` | The z3 ring step and every SymbiYosys proof at W = 8 to 16, up to 85 minutes per proof, with the abort proof `order_abort` (about 12 minutes) and the unbounded ordering and abort attempts of `order_pdr` (30 minutes) run only here (not part of `make ci`) |
+| `make formal` | The z3 ring step and every SymbiYosys proof at W = 8 to 16, up to 85 minutes per proof, with the abort proof `order_abort` (about 35 minutes) and the unbounded ordering and abort attempts of `order_pdr` (30 minutes) run only here (not part of `make ci`) |
 | `make formal-ci` | The proofs that finish in minutes (shift, zero, algebra, the z3 ring step, order_cpl at depth 13, order_ring at depth 16), part of `make ci` |
 | `make perf` | Target figures on the core harness and the sustained top-level load |
 | `make faults` | Single-bit upset campaign at W = 64 and 1,024 |
@@ -187,7 +186,7 @@ and no result backpressure.
 | The two Bezout invariants of the core on every cycle, W = 8 to 16 | proved | closed at W = 8 by the chain of load, step, run, hold and ring-step proofs in the test plan, not by one proof. The run proof at W = 12 and 16 is undecided after 40 minutes | `make formal` |
 | Shift and zero-detect lemmas against plain arithmetic, W = 8 | proved | PASS | `make ci` (`make formal-ci`) |
 | Exactly-once, in-order records per context, two contexts, small rings (`order_cpl`, `order_ring`) | proved, depth stated | PASS, bounded at depth 13 and 16, with the cores of the ring harness free to stay busy; the unbounded `order_pdr` runs timed out undecided (cpl 30 minutes, ring 45 minutes with 27 of 56 assertions proved) | `make ci` (`make formal-ci`), `make formal` |
-| Abort ends within a bound, same harness | proved, depth stated | PASS with a read DMA that answers in one cycle (`order_abort`): ABORTING lasts under 27 cycles, the bound worked out from the RTL in the test plan, by k-induction at depth 29 in 734 s. With a bound of 26 the induction fails on a 26-cycle abort. Not proved with the 2-cycle read DMA of `order_ring` | `make formal` |
+| Abort ends within a bound, same harness | proved, depth stated | PASS by k-induction (`order_abort`), with bounds worked out from the RTL in the test plan: ABORTING lasts under 43 cycles on the `order_ring` harness (depth 45, 1,328 s) and under 27 with a read DMA that answers in one cycle (depth 29, 734 s). With the one-cycle bound set to 26 the induction fails on a 26-cycle abort | `make formal` |
 | Abort of a context at the top level, counted from the accepted CTX_CTRL.abort write, with other contexts' jobs running, fetched ahead, halted or stalled on the key port (`abort_blocked`, `abort_key`, `abort_halted`) | within C + k*L + S of the interface specification | longest 52 cycles against bounds of 8,552 to 48,014 cycles (35 aborts in the last two-core `make ci` run), on every build of the top list with two or more contexts | `make ci` (`make test`) |
 | Abort of a context whose records wait in the reorder storage while the records of every other context arrive in order and the W channel is stalled 95% of the time (`abort_flood`) | within C + k*L + S, and at most the write terms of k in write bursts ahead of its last record | 904 to 7,213 cycles against bounds of 26,796 to 318,536 cycles, and 41 to 196 write bursts against 146 to 638, on every build of the top list with two or more contexts. One record of every other context was written between two records of the aborting context | `abort_flood` run alone on each build, as `scripts/top_tests.sh` runs it |
 | Termination within the constant-time bound, W = 8 | proved, depth stated | PASS, bounded at depth 20 | `make formal` |
