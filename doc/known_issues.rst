@@ -82,8 +82,8 @@ depths and times in the test plan. It is not part of ``make ci`` because the
 constant-time proof takes up to 85 minutes per task, the Bezout run proof
 about 20 minutes and the wide run proofs 40 minutes each. The ring step, the
 shift, zero-detect and algebra proofs and the two bounded ordering proofs run
-in ``make ci`` through ``make formal-ci`` (93 s in all on a loaded machine
-before the ring step, which adds about a minute).
+in ``make ci`` through ``make formal-ci`` (24 s in all before the ring
+step, which adds about a minute).
 
 - No proof asserts the Bezout identities on every cycle directly. They are
   closed by the chain of links in the test plan, at W = 8 for the links that
@@ -117,25 +117,28 @@ before the ring step, which adds about a minute).
   write path and the notice that ``slx_cpl`` returns to the ring are modelled
   by free inputs and are not proved.
 - Both ordering proofs in ``make ci`` are bounded (``order_cpl`` at depth 13,
-  ``order_ring`` at depth 16). The core of the ring harness may now stay
-  busy for ever, and the only liveness rules are the read DMA, the error
-  path and, for a context that is aborting, the completion writer, each
-  answering within 2 cycles. AbortEnds has a bound of 37 cycles, worked out
-  from the RTL. The longest abort takes 36 cycles and ends near
-  step 47, so depth 16 does not reach it. Depth 16 took 104 s with smtbmc
-  yices on the loaded machine, and a depth-20 run was stopped after 7
-  minutes at step 19, so the CI run was cut to 16.
-- ``check:formal_order_ring_deep``: the same harness at depth 50, which
-  reaches the longest abort, has not finished. A run with smtbmc yices on
-  one core of the loaded machine passed steps 0 to 21 and was stopped after
-  40 minutes, with step 22 still with the solver after 10 minutes. It is in
-  ``make formal`` only.
+  ``order_ring`` at depth 16). The core of the ring harness may stay busy
+  for ever, and the only liveness rules are the read DMA, the error path
+  and, for a context that is aborting, the completion writer, each
+  answering within 2 cycles. Depth 16 takes 10 s with smtbmc yices now
+  that AbortEnds is left out of ``order_ring``. With it, the same depth took
+  104 s and a depth-20 run was stopped after 7 minutes at step 19, which is
+  why the CI run was cut to 16.
+- AbortEnds is proved by ``order_abort`` with a bound of 43 cycles on the
+  ``order_ring`` harness and of 27 with a one-cycle read DMA. The 37-cycle
+  bound once worked out for that harness did not count two aborted entries
+  of the other context taking the error output ahead of the last entry.
+  Counted as in the test plan's sequence, that abort lasts 42 cycles, so 37
+  is likely too short. Only the 27-cycle bound was shown to fail one cycle
+  lower, and the ring task of ``order_pdr`` still asserts 37.
+- ``order_abort`` took 734 s (read1) and 1,328 s (read2), each with two
+  solver processes, so it runs in ``make formal`` and not in ``make ci``.
 - Every top-level build binds the ring and completion ordering properties.
   There AbortEnds counts the cycles in which the ring holds the context in
   ABORTING, against ``C + k*L + S`` with ``L`` and ``S`` as seen so far. The
   cycles from the accepted abort write to ABORTING, and from its end to the
   register read, are checked only at the ports by the abort tests.
-  ``unit_ring`` keeps its bound of 1,024 cycles and the proofs theirs of 37.
+  ``unit_ring`` keeps its bound of 1,024 cycles.
 - ``S`` is taken from the key manager model, which knows the context of each
   result packet from its own plans, because the key result stream carries
   only the request ID.

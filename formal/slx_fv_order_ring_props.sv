@@ -90,9 +90,9 @@ module slx_fv_order_ring_props #(
 `ifdef FORMAL
     always @(posedge clk_i) begin
       if (rst_ni) begin
-        if (pop_here) assert (pop_seq == next_seq_q);
-        if (pop_here) assert (pop_offset < outstanding);
-        assert (!abort_over);
+        if (pop_here) PopInOrder : assert (pop_seq == next_seq_q);
+        if (pop_here) PopReserved : assert (pop_offset < outstanding);
+        AbortEnds : assert (!abort_over);
       end
     end
 `else
