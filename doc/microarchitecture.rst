@@ -675,7 +675,8 @@ The zero flag, the loop count and the iteration count are each kept in two
 copies that compute their next values from their own state and are compared
 at POST. A constant-time run ends when its count reaches the bound or passes
 it, and POST fails a run whose count is not the bound plus the zero lag. The
-watchdog covers both modes. A parity bit over the job token is taken when the
+watchdog covers both modes. LOAD has no watchdog, so a load whose word
+counter passes the last word and the CPA drain fails at once and reruns. A parity bit over the job token is taken when the
 job is taken, and a parity error or a mismatch between the held token and the
 result token ends the job as FAULT with no write. The parity of the token
 copied into the result and a copy of its routing fields are also taken from
@@ -839,3 +840,109 @@ its result. Registers 6 to 8 (delta, count and job) are taken directly.
 
 The readout only reads the state vectors, so the state, the zero detect and
 the counters are left as they were.
+
+Timing and layout
+-----------------
+
+The engine runs on one 575 MHz clock (1,739 ps). ``make synth`` maps each
+run with Yosys to the ASAP7 RVT cells and times it with OpenSTA at the slow
+corner before placement (ideal clock, no wire load). Each unit stays a
+module of its own with the logic below it flattened, so the report lists
+cells per unit. A port that a flop drives in the full design gets an input
+delay of 100 ps when its unit is run alone, and every other port keeps 30%
+of the period. ``slx_core`` at W = 1,024 does not finish technology mapping
+in an hour as one run, so its iteration and control paths are timed unit by
+unit at that width, with the Bezout variables as black boxes in the
+``slx_red`` run and a single mapping pass (``syn/abc_fast.script``) for
+``slx_red`` and ``slx_red_bezout``.
+
+All five runs of ``make synth`` meet the clock:
+
+=========================================  =======  ======  ===========  ==========================================
+Run                                        Cells    Flops   Worst slack  Worst path
+=========================================  =======  ======  ===========  ==========================================
+``slx_ctl`` W = 1,024                      4,237    1,237   +373.7 ps    bit length inputs to the u select copies
+``slx_red_bezout`` W = 1,024 (u)           89,595   2,054   +622.9 ps    state to the shared drop port
+``slx_red`` W = 1,024, Bezout as boxes     67,381   8,454   +920.1 ps    constant command to ``a0_q``
+``slx_core`` W = 128, Bezout as boxes      65,912   6,448   +112.6 ps    ``job_q`` of ``slx_seq`` to ``res_sum_q``
+``slx_top`` W = 128, one core              252,257  29,624  +144.0 ps    ``job_q`` of ``slx_seq`` to ``res_sum_q``
+=========================================  =======  ======  ===========  ==========================================
+
+Inside a Bezout variable at W = 1,024 the state-to-state path through the
+candidate trees, the late select and the shift correction has +1,014.5 ps,
+and the path from the select copies +995.3 ps. The ports that feed the
+partner variable's mux have +658.7 ps against 30% of the period. The
+checker residues are the tightest paths of the core, because the job token
+selects the fold weight ahead of four 61-bit rotations and three carry-save
+levels. No path crosses a unit of ``slx_core`` unregistered except the
+flop-driven ports and ``cmd_i``, which keep 30% of the period in the unit
+runs.
+
+The layout flow (``make pnr``) takes one unit at a time through the stock
+OpenROAD flow from ``syn/config.mk`` and ``syn/constraint.sdc``, with
+``DESIGN`` naming the unit, and ``scripts/pnr_check.py`` fails a unit on a
+missing figure, an unrouted net, a router DRC violation or a negative setup
+or hold slack at WC or BC. The units of ``slx_core`` run at W = 64, because
+``slx_core`` at that width is already 74,156 cells. Six AO and OA cell
+families are left out of synthesis for every unit. Their five or six input
+pins sit on the gate pitch and reach three or four M2 tracks each, and the
+stubs of neighbouring pins meet end to end, which made M2 end-of-line
+keep-out the largest class of first-pass routing violations. In
+``slx_ctl`` this cut the routing CPU time from 10.6 to 6.5 minutes at the
+same area.
+
+The unit constraints differ from a chip boundary in four ways:
+
+- Input delays are taken from the clock pin of a flop inside the unit
+  (``-reference_pin``), because the partner flop sits on the same clock
+  tree.
+- A port that a flop of another unit drives directly in ``slx_top`` gets the
+  fast-corner clock-to-q of that flop as its minimum input delay (36.5 ps for
+  the reset flop, 46.2 ps for the data flop). The ports are listed per unit
+  in ``syn/constraint.sdc``. Every other port keeps 20 ps.
+- The unit reset has a minimum input delay of 100 ps, a clock-to-q and four
+  buffers of the top-level reset tree.
+- Hold is repaired to a margin of 5 ps (10 ps in ``slx_cpa`` and
+  ``slx_ctl``), and hold repair may add buffers up to 60% of the instances.
+
+Hold repair puts a buffer on nearly every enabled flop, because the path
+from its own Q through the enable mux back to D has only +2 to +4 ps of hold
+slack under the 50 ps clock uncertainty. The buffer count therefore follows
+the number of enabled flops in FIFO, RAM and job storage.
+
+These units have been laid out to every net routed with no router violation
+and no negative slack at either corner, each with ``scripts/pnr.sh UNIT``:
+
+=============  ========  =========  ========  =======  ========  =======
+Unit           Size      Instances  Setup WC  Hold BC  Setup BC  Hold WC
+=============  ========  =========  ========  =======  ========  =======
+``slx_key``    one core      6,853     +46.0     +2.3    +360.5    +43.0
+``slx_dma``    one core     30,038    +188.0     +1.7    +422.6    +41.5
+``slx_ctl``    W = 64        5,905     +27.9     +7.0    +492.4    +24.0
+``slx_dbg``    W = 64        5,438    +444.2     +2.9    +548.0    +37.2
+``slx_ring``   W = 128      75,011     +78.4     +2.3    +355.6    +29.6
+``slx_stage``  W = 128      50,882    +108.6     +1.0    +406.4    +17.3
+``slx_cpa``    W = 64       49,014    +207.5     +6.3    +404.9    +44.0
+``slx_regs``   W = 128      49,535     +10.9     +2.4    +640.0    +29.2
+=============  ========  =========  ========  =======  ========  =======
+
+Slacks are in picoseconds, and the instances include the tap, fill and hold
+buffer cells. ``slx_ctl`` was laid out on the final RTL with the six cell
+families left out. The other rows were laid out with every cell allowed, on
+RTL that is equal to the final RTL or was proved equivalent to it by the
+Yosys equivalence passes at the ``make pnr`` parameters (the split of
+``slx_regs`` among them). ``slx_key``,
+``slx_ctl`` and ``slx_dbg`` are placed at 45% utilization with a placement
+density of 0.55, the other units at 30% and 0.40. The units that have no
+clean layout on the final RTL are listed in the known issues.
+
+``make pnr`` ends with the synthesized ``slx_top`` at W = 128 in Icarus
+(``scripts/gate.sh``). From X, every control output is known through reset,
+the clearing sweep and the configuration writes. One XGCD job then runs from
+two random power-up states of the flops without reset. It is not run from
+X, because the netlist passes on the X of inputs that are not selected.
+Synthesis shares a tree bit between the two select lines of the shift-by-3
+candidates and builds ``sel[8] & !z | sel[12] & z`` as one OA21 cell, which
+is 0 for either value of z but X in three-valued simulation while both
+selects are 0. The RTL reads only the selected line, so this is pessimism
+of the simulation, not an unloaded register.

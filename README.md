@@ -51,8 +51,11 @@ the canonical inverse, followed by an in-order completion record.
   each way. The core, the staging slot and the result slot are cleared after
   every secret job in a fixed number of cycles.
 
-This is not a release. The layout flow has not yet given a clean run of
-every unit. `doc/known_issues.rst` lists everything that is missing or failing.
+This is not a release. Every feature is built and every target of the
+requirements is met apart from the layout, where `slx_chk` has not finished
+detailed routing and the layouts of `slx_red`, `slx_cpl` and `slx_seq` on
+the final RTL are missing or incomplete. `doc/known_issues.rst` lists
+everything that is missing or failing.
 
 ## Layout
 
@@ -163,36 +166,36 @@ register that the job start fails to load, as the known issues explain.
 
 Each figure names the make target that measured it. The core harness runs
 the RTL at W = 1,024 with operands streamed at the stage's largest latency
-and no result backpressure.
+and no result backpressure. Every figure below was taken on the final RTL
+unless its row says otherwise.
 
 | Figure | Target | Measured | Target run |
 |---|---|---|---|
 | Fast-mode mean iterations, 1,000 seeded pairs with odd b0, W = 1,024 | at most 1.3*W | 1.102*W (max 1.141*W) | `make perf` |
-| Pre- plus post-processing cycles per job, W = 1,024 fast, XGCD and INV | at most 160 | 131 worst, 121 mean | `make perf` |
+| Pre- plus post-processing cycles per job, W = 1,024 fast, XGCD and INV | at most 160 | 131 worst, 119 (XGCD) and 121 (INV) mean | `make perf` |
 | Constant-time cycle count, all 65,536 pairs at W = 8, XGCD and INV | identical | 78 and 82 cycles, one value each | `make perf` |
 | Constant-time cycle count, seeded sets at w = 256 and 1,024 | identical | one value per opcode and width | `make perf` |
 | Constant-time update cycles N_ct(w) | at most 1.75*w | floor(1.75*w): 14, 448, 1,792 at w = 8, 256, 1,024 | `make perf`, `make nct` |
 | Core busy, 8 contexts x 16 jobs, 150 to 300 cycles latency, stalls on every AXI channel, W = 1,024, two cores | at least 90% | 99.6% and 99.6% in steady state | `make perf` |
 | Model fast-mode mean at w = 1,024 (model figure) | at most 1.3*w | 1.102*w | `make nct` |
-| Iteration path at W = 1,024, `slx_red_bezout` and `slx_red` timed alone, slow corner, before placement | slack at least 0 at 1,739 ps | +995.3 ps from the select copies, +1,014.5 ps state to state (Bezout), +1,057.7 ps (a and b) | `make synth` |
-| `slx_ctl` control path at W = 1,024 timed alone, low-bit flops of `slx_red` to the select copies, with the op one-hot and delta parity checks | slack at least 0 at 1,739 ps | +428.3 ps (worst path of the run +359.4 ps, from the bit lengths at 30% input delay) | `make synth` |
-| Worst setup slack, `slx_top` W = 128 one core (251,905 cells), slow corner, before placement | at least 0 | +125.1 ps, no failing endpoint (before the two `slx_chk` path fixes: -262.7 ps at 6 endpoints) | `make synth` |
-| Worst setup slack after the fixes, `slx_core` W = 128 with the Bezout variables as black boxes (65,398 cells), slow corner, before placement | at least 0 | +140.6 ps, no failing endpoint | `make synth` |
-| Layout, every unit at its `make pnr` size: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | not met. Routed with no violation and met at both corners: `slx_key`, `slx_dma`, `slx_ring`, `slx_stage` and `slx_regs` (W = 128, one core) with +46.0, +188.0, +78.4, +108.6 and +10.9 ps setup slack at WC and +2.3, +1.7, +2.3, +1.0 and +2.4 ps hold slack at BC, and `slx_ctl`, `slx_dbg`, `slx_seq` and `slx_cpa` (W = 64) with +30.2, +444.2, +118.2 and +207.5 ps and +2.4, +2.9, +0.2 and +6.3 ps. `slx_red` and `slx_chk` meet setup and hold after global routing (+292.9 and +19.7 ps setup at WC) but have not finished detailed routing. `slx_cpl` failed setup after clock tree synthesis by 234.5 ps on an input-to-output path that the RTL has since removed, and has not been laid out again (see the known issues) | `make pnr` |
-| Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` |
-| Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 100.00% (613 of 613), and 176 of 176 named points | `make faults` |
-| Same at W = 64 | at least 99% | 100.00% (322 of 322). Of the named points 183 of 184, the miss is on `red.zero_q` and changes the iteration count only (see the known issues) | `make faults` |
-| Mutants: one-line RTL faults drawn across the units, each caught by its test or proved equivalent, at most two waived | every row caught or proved, at most 2 waived | 42 rows: 38 caught, m01, m06 and m22 proved equivalent by SymbiYosys miters that `make ci` reruns, m04 waived. Rows m12 and m15 left the table when their ring lines were removed | `make ci` (`make mutants`, `make mutant-proofs`) |
+| Iteration path at W = 1,024, `slx_red_bezout` and `slx_red` timed alone, slow corner, before placement | slack at least 0 at 1,739 ps | +995.3 ps from the select copies, +1,014.5 ps state to state (Bezout), +920.1 ps worst of `slx_red` | `make synth` |
+| `slx_ctl` control path at W = 1,024 timed alone | slack at least 0 at 1,739 ps | +373.7 ps, from the bit lengths at 30% input delay | `make synth` |
+| Worst setup slack, `slx_top` W = 128 one core (252,257 cells), slow corner, before placement | at least 0 | +144.0 ps, no failing endpoint | `make synth` |
+| Worst setup slack, `slx_core` W = 128 with the Bezout variables as black boxes (65,912 cells), slow corner, before placement | at least 0 | +112.6 ps, no failing endpoint | `make synth` |
+| Layout, every unit at its `make pnr` size: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | not met. Clean: `slx_key`, `slx_dma`, `slx_dbg`, `slx_ring`, `slx_stage`, `slx_cpa`, `slx_regs` (before its proved-equivalent split) and `slx_ctl` (final RTL, +27.9 ps setup at WC, +7.0 ps hold at BC). README_RED_LAYOUT `slx_chk` has not finished detailed routing, and `slx_cpl` and `slx_seq` have not been laid out on the final RTL (see the known issues) | `make pnr` |
+| Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` (`scripts/gate.sh`) |
+| Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 100.00% (603 of 603), and 182 of 182 named points | `make faults` |
+| Same at W = 64 | at least 99% | 100.00% (283 of 283), and 176 of 176 named points | `make faults` |
+| Mutants: one-line RTL faults drawn across the units, each caught by its test or proved equivalent, at most two waived | every row caught or proved, at most 2 waived | README_MUTANTS | `make ci` (`make mutants`, `make mutant-proofs`) |
 | The two Bezout invariants of the core on every cycle, W = 8 to 16 | proved | closed at W = 8 by the chain of load, step, run, hold and ring-step proofs in the test plan, not by one proof. The run proof at W = 12 and 16 is undecided after 40 minutes | `make formal` |
 | Shift and zero-detect lemmas against plain arithmetic, W = 8 | proved | PASS | `make ci` (`make formal-ci`) |
-| Exactly-once, in-order records per context, two contexts, small rings (`order_cpl`, `order_ring`) | proved, depth stated | PASS, bounded at depth 13 and 16, with the cores of the ring harness free to stay busy; the unbounded `order_pdr` runs timed out undecided (cpl 30 minutes, ring 45 minutes with 27 of 56 assertions proved) | `make ci` (`make formal-ci`), `make formal` |
-| Abort ends within a bound, same harness | proved, depth stated | PASS by k-induction (`order_abort`), with bounds worked out from the RTL in the test plan: ABORTING lasts under 43 cycles on the `order_ring` harness (depth 45, 1,328 s) and under 27 with a read DMA that answers in one cycle (depth 29, 734 s). With the one-cycle bound set to 26 the induction fails on a 26-cycle abort | `make formal` |
-| Abort of a context at the top level, counted from the accepted CTX_CTRL.abort write, with other contexts' jobs running, fetched ahead, halted or stalled on the key port (`abort_blocked`, `abort_key`, `abort_halted`) | within C + k*L + S of the interface specification | longest 52 cycles against bounds of 8,552 to 48,014 cycles (35 aborts in the last two-core `make ci` run), on every build of the top list with two or more contexts | `make ci` (`make test`) |
-| Abort of a context whose records wait in the reorder storage while the records of every other context arrive in order and the W channel is stalled 95% of the time (`abort_flood`) | within C + k*L + S, and at most the write terms of k in write bursts ahead of its last record | 904 to 7,213 cycles against bounds of 26,796 to 318,536 cycles, and 41 to 196 write bursts against 146 to 638, on every build of the top list with two or more contexts. One record of every other context was written between two records of the aborting context | `abort_flood` run alone on each build, as `scripts/top_tests.sh` runs it |
-| Termination within the constant-time bound, W = 8 | proved, depth stated | PASS, bounded at depth 20 | `make formal` |
-| Constant-time cycle count independent of the data, W = 8 | proved | PASS at depth 104, both tasks (valid 60 minutes, errors 85 minutes, one core each) | `make formal` |
-| Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.7% of lines (1,476 of 1,495), 97.3% of branches (1,103 of 1,134) | `make ci` (`make coverage`) |
-| Covergroup bins of the unit, core and top-level testbenches and RTL cover properties | every bin hit or excluded | 492 of 492, 2 excluded with their reasons | `make ci` (`make coverage`) |
+| Exactly-once, in-order records per context, two contexts, small rings (`order_cpl`, `order_ring`) | proved, depth stated | PASS, bounded at depth 13 and 16; the unbounded `order_pdr` runs timed out undecided | `make ci` (`make formal-ci`), `make formal` |
+| Abort ends within a bound, same harness | proved, depth stated | PASS, unbounded by k-induction (`order_abort`): 43 cycles with the harness read DMA (depth 45, 1,328 s) and 27 cycles with a one-cycle read DMA (depth 29, 734 s), which fails when set to 26 | `make formal` |
+| Abort of a context at the top level, counted from the accepted CTX_CTRL.abort write, with other contexts' jobs running, fetched ahead, halted, stalled on the key port or flooding the completion path | within C + k*L + S of the interface specification | README_ABORT | `make ci` (`make test`) |
+| Termination within the constant-time bound, W = 8 | proved, depth stated | PASS, bounded at depth 20 (1,682 s) | `make formal` |
+| Constant-time cycle count independent of the data, W = 8 | proved | README_CT | `make formal` |
+| Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | README_COVERAGE | `make ci` (`make coverage`) |
+| Covergroup bins of the unit, core and top-level testbenches and RTL cover properties | every bin hit or excluded | README_BINS | `make ci` (`make coverage`) |
 
 The constant-time bound study (`make nct`) runs every pair exhaustively up to
 w = 8 in its quick form and to w = 12 in full, and an annealing search at 16
