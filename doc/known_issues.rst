@@ -16,13 +16,11 @@ engine.
 Layout
 ------
 
-The units below have no clean layout on the final RTL. ``slx_red`` and
-``slx_chk`` have had two or more attempts each, and their best figures are
-given. ``slx_cpl``, ``slx_seq`` and ``slx_regs`` have not been laid out on
-the final RTL, because ``slx_red`` needs the memory of the machine to itself
-in detailed routing.
+The units below have no clean layout on the final RTL. ``slx_chk`` has had
+two attempts, and its best figure is given. ``slx_cpl``, ``slx_seq`` and
+``slx_regs`` have not been laid out on the final RTL, because ``slx_red``
+needed the memory of the machine to itself in detailed routing.
 
-- ``check:pnr_slx_red`` (W = 64): LAYOUT_RED_STATUS
 - ``check:pnr_slx_chk`` (W = 64): detailed routing has not finished. On the
   current RTL of ``slx_chk`` (29,708 cells), the best run reached +19.7 ps
   setup at WC and +6.0 ps hold at BC after global routing. Its first pass

@@ -922,13 +922,18 @@ Unit           Size      Instances  Setup WC  Hold BC  Setup BC  Hold WC
 ``slx_dbg``    W = 64        5,438    +444.2     +2.9    +548.0    +37.2
 ``slx_ring``   W = 128      75,011     +78.4     +2.3    +355.6    +29.6
 ``slx_stage``  W = 128      50,882    +108.6     +1.0    +406.4    +17.3
+``slx_red``    W = 64      109,060    +321.1     +3.5    +707.4    +19.8
 ``slx_cpa``    W = 64       49,014    +207.5     +6.3    +404.9    +44.0
 ``slx_regs``   W = 128      49,535     +10.9     +2.4    +640.0    +29.2
 =============  ========  =========  ========  =======  ========  =======
 
 Slacks are in picoseconds, and the instances include the tap, fill and hold
-buffer cells. ``slx_ctl`` was laid out on the final RTL with the six cell
-families left out. The other rows were laid out with every cell allowed, on
+buffer cells. ``slx_red`` and ``slx_ctl`` were laid out on the final RTL
+with the six cell families left out. ``slx_red`` (39,903 cells from the
+flow's synthesis) needs about 14.8 GB in detailed routing, which took 28
+minutes on eight threads with 8,567, 760, 322, 10 and 0 violations per
+pass. With every cell allowed its first pass had left 12,729 violations,
+and the repair passes had not converged after 2 hours 24 minutes. The other rows were laid out with every cell allowed, on
 RTL that is equal to the final RTL or was proved equivalent to it by the
 Yosys equivalence passes at the ``make pnr`` parameters (the split of
 ``slx_regs`` among them). ``slx_key``,

@@ -53,8 +53,8 @@ the canonical inverse, followed by an in-order completion record.
 
 This is not a release. Every feature is built and every target of the
 requirements is met apart from the layout, where `slx_chk` has not finished
-detailed routing and the layouts of `slx_red`, `slx_cpl` and `slx_seq` on
-the final RTL are missing or incomplete. `doc/known_issues.rst` lists
+detailed routing and `slx_cpl`, `slx_seq` and `slx_regs` have not been laid
+out on the final RTL. `doc/known_issues.rst` lists
 everything that is missing or failing.
 
 ## Layout
@@ -182,12 +182,12 @@ unless its row says otherwise.
 | `slx_ctl` control path at W = 1,024 timed alone | slack at least 0 at 1,739 ps | +373.7 ps, from the bit lengths at 30% input delay | `make synth` |
 | Worst setup slack, `slx_top` W = 128 one core (252,257 cells), slow corner, before placement | at least 0 | +144.0 ps, no failing endpoint | `make synth` |
 | Worst setup slack, `slx_core` W = 128 with the Bezout variables as black boxes (65,912 cells), slow corner, before placement | at least 0 | +112.6 ps, no failing endpoint | `make synth` |
-| Layout, every unit at its `make pnr` size: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | not met. Clean: `slx_key`, `slx_dma`, `slx_dbg`, `slx_ring`, `slx_stage`, `slx_cpa`, `slx_regs` (before its proved-equivalent split) and `slx_ctl` (final RTL, +27.9 ps setup at WC, +7.0 ps hold at BC). README_RED_LAYOUT `slx_chk` has not finished detailed routing, and `slx_cpl` and `slx_seq` have not been laid out on the final RTL (see the known issues) | `make pnr` |
+| Layout, every unit at its `make pnr` size: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | not met. Clean: `slx_key`, `slx_dma`, `slx_dbg`, `slx_ring`, `slx_stage`, `slx_cpa`, `slx_regs` (before its proved-equivalent split) and `slx_ctl` and `slx_red` (final RTL, +27.9 and +321.1 ps setup at WC, +7.0 and +3.5 ps hold at BC). `slx_chk` has not finished detailed routing, and `slx_cpl` and `slx_seq` have not been laid out on the final RTL (see the known issues) | `make pnr` |
 | Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` (`scripts/gate.sh`) |
 | Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 100.00% (603 of 603), and 182 of 182 named points | `make faults` |
 | Same at W = 64 | at least 99% | 100.00% (283 of 283), and 176 of 176 named points | `make faults` |
 | Mutants: one-line RTL faults drawn across the units, each caught by its test or proved equivalent, at most two waived | every row caught or proved, at most 2 waived | README_MUTANTS | `make ci` (`make mutants`, `make mutant-proofs`) |
-| The two Bezout invariants of the core on every cycle, W = 8 to 16 | proved | closed at W = 8 by the chain of load, step, run, hold and ring-step proofs in the test plan, not by one proof. The run proof at W = 12 and 16 is undecided after 40 minutes | `make formal` |
+| The two Bezout invariants of the core on every cycle, W = 8 to 16 | proved | closed at W = 8 by the chain of load, step, run, hold and ring-step proofs in the test plan (the `bezout` file passed in 345 s), not by one proof. The run proof at W = 12 and 16 is undecided after 40 minutes | `make formal` |
 | Shift and zero-detect lemmas against plain arithmetic, W = 8 | proved | PASS | `make ci` (`make formal-ci`) |
 | Exactly-once, in-order records per context, two contexts, small rings (`order_cpl`, `order_ring`) | proved, depth stated | PASS, bounded at depth 13 and 16; the unbounded `order_pdr` runs timed out undecided | `make ci` (`make formal-ci`), `make formal` |
 | Abort ends within a bound, same harness | proved, depth stated | PASS, unbounded by k-induction (`order_abort`): 43 cycles with the harness read DMA (depth 45, 1,328 s) and 27 cycles with a one-cycle read DMA (depth 29, 734 s), which fails when set to 26 | `make formal` |
