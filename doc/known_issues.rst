@@ -17,9 +17,9 @@ Layout
 ------
 
 The units below have no clean layout on the final RTL. ``slx_chk`` has had
-two attempts, and its best figure is given. ``slx_cpl``, ``slx_seq`` and
-``slx_regs`` have not been laid out on the final RTL, because ``slx_red``
-needed the memory of the machine to itself in detailed routing.
+two attempts, and its best figure is given. ``slx_cpl`` and ``slx_regs``
+have not been laid out on the final RTL, because ``slx_red`` needed the
+memory of the machine to itself in detailed routing.
 
 - ``check:pnr_slx_chk`` (W = 64): detailed routing has not finished. On the
   current RTL of ``slx_chk`` (29,708 cells), the best run reached +19.7 ps
@@ -37,10 +37,6 @@ needed the memory of the machine to itself in detailed routing.
   rtl/top.f W=128 NUM_CORES=1 NUM_CTX=8``, before the reorder rule and the
   token check) had 63,842 cells and +274.7 ps, with no path from an input
   port to an output port.
-- ``check:pnr_slx_seq`` (W = 64): not laid out since the split, the removal
-  of the late token check and the load word check. The last layout, on the
-  RTL before them, met both corners (+118.2 ps setup at WC, +0.2 ps hold at
-  BC).
 - ``check:pnr_slx_regs`` (W = 128): the split was proved equivalent to the
   RTL of the layout in the timing notes of the microarchitecture, but its own
   layout run was stopped in detailed routing (3,355 violations after the

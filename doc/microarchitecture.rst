@@ -919,6 +919,7 @@ Unit           Size      Instances  Setup WC  Hold BC  Setup BC  Hold WC
 ``slx_key``    one core      6,853     +46.0     +2.3    +360.5    +43.0
 ``slx_dma``    one core     30,038    +188.0     +1.7    +422.6    +41.5
 ``slx_ctl``    W = 64        5,905     +27.9     +7.0    +492.4    +24.0
+``slx_seq``    W = 64       22,079    +212.7     +1.0    +431.8    +29.8
 ``slx_dbg``    W = 64        5,438    +444.2     +2.9    +548.0    +37.2
 ``slx_ring``   W = 128      75,011     +78.4     +2.3    +355.6    +29.6
 ``slx_stage``  W = 128      50,882    +108.6     +1.0    +406.4    +17.3
@@ -928,8 +929,8 @@ Unit           Size      Instances  Setup WC  Hold BC  Setup BC  Hold WC
 =============  ========  =========  ========  =======  ========  =======
 
 Slacks are in picoseconds, and the instances include the tap, fill and hold
-buffer cells. ``slx_red`` and ``slx_ctl`` were laid out on the final RTL
-with the six cell families left out. ``slx_red`` (39,903 cells from the
+buffer cells. ``slx_red``, ``slx_ctl`` and ``slx_seq`` were laid out on the
+final RTL with the six cell families left out. ``slx_red`` (39,903 cells from the
 flow's synthesis) needs about 14.8 GB in detailed routing, which took 28
 minutes on eight threads with 8,567, 760, 322, 10 and 0 violations per
 pass. With every cell allowed its first pass had left 12,729 violations,
@@ -937,7 +938,7 @@ and the repair passes had not converged after 2 hours 24 minutes. The other rows
 RTL that is equal to the final RTL or was proved equivalent to it by the
 Yosys equivalence passes at the ``make pnr`` parameters (the split of
 ``slx_regs`` among them). ``slx_key``,
-``slx_ctl`` and ``slx_dbg`` are placed at 45% utilization with a placement
+``slx_ctl``, ``slx_seq`` and ``slx_dbg`` are placed at 45% utilization with a placement
 density of 0.55, the other units at 30% and 0.40. The units that have no
 clean layout on the final RTL are listed in the known issues.
 

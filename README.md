@@ -53,8 +53,8 @@ the canonical inverse, followed by an in-order completion record.
 
 This is not a release. Every feature is built and every target of the
 requirements is met apart from the layout, where `slx_chk` has not finished
-detailed routing and `slx_cpl`, `slx_seq` and `slx_regs` have not been laid
-out on the final RTL. `doc/known_issues.rst` lists
+detailed routing and `slx_cpl` and `slx_regs` have not been laid out on the
+final RTL. `doc/known_issues.rst` lists
 everything that is missing or failing.
 
 ## Layout
@@ -79,34 +79,11 @@ is reported there and does not fail the run. It needs Verilator 5, slang,
 Yosys with read_slang, Python 3.11 and GNU make, and it uses ccache where it
 is installed. `.ci/run` installs ccache if it is missing.
 
-`make ci` must finish within 60 minutes on two cores. `.ci/run` on a clean
-clone with an empty HOME, pinned to two cores of an 8-core machine whose
-other cores ran layout jobs (`taskset -c 0,1`, so `JOBS` is 2), took 57
-minutes (3,420 s) with the second lane, the parallel unit tests and ccache.
-It passed 341 checks and failed 2, which were fixed after the run and rerun
-alone: `formal_order_cpl` lacked the AXI package in its file list (PASS in
-18 s), and the coverage check stopped on the structural `slx_stage.sv`,
-which is now excluded like `slx_top.sv` (PASS on the same data). The
-top-level tests take the largest share, followed by the core vector runs
-and the 42 mutant rows (690 s). `JOBS` defaults to the number of cores
-that `nproc` reports. The latest tree, with the registered outputs of
-`slx_cpl`, the `slx_chk` compare registers and `abort_flood`, was run with
-`.ci/run` on a clean clone with an empty HOME pinned to four cores
-(`taskset -c 0-3`) beside layout jobs. It passed 350 checks and failed none
-in 26 minutes (1,535 s). Its two-core time was not measured.
-
-Every check writes its elapsed seconds to `build/times.txt`. The Verilator
-C++ builds go through ccache with the cache in `build/ccache`, so the
-runtime library and the standard classes, which are the same in every build
-with the same compiler options, are compiled once per run. We measured the
-parts that changed on a loaded machine, so the CPU times below are the
-figures to compare:
-
-| Part | Before | After |
-|---|---|---|
-| `make test-unit JOBS=2` (`taskset -c 0,1`), CPU | 393 s | 312 s |
-| Check `build_top_c2_w64` with coverage (`make test-top`), CPU, after `build_top_c1_w64` | 137 s | 112 s |
-| `make ci-side JOBS=2` (model tests, `elab`, `formal-quick`, `mutant-proofs`) on one core of its own | ran after the tests, with `mutant-proofs` not in `make ci` | 395 s wall, 393 s of CPU, beside the simulations |
+`make ci` must finish within 60 minutes on two cores. CI_TIME_TEXT
+`JOBS` defaults to the number of cores that `nproc` reports. Every check
+writes its elapsed seconds to `build/times.txt`. The Verilator C++ builds go
+through ccache with the cache in `build/ccache`, so the runtime library and
+the standard classes are compiled once per run.
 
 | Target | What it runs |
 |---|---|
@@ -182,20 +159,20 @@ unless its row says otherwise.
 | `slx_ctl` control path at W = 1,024 timed alone | slack at least 0 at 1,739 ps | +373.7 ps, from the bit lengths at 30% input delay | `make synth` |
 | Worst setup slack, `slx_top` W = 128 one core (252,257 cells), slow corner, before placement | at least 0 | +144.0 ps, no failing endpoint | `make synth` |
 | Worst setup slack, `slx_core` W = 128 with the Bezout variables as black boxes (65,912 cells), slow corner, before placement | at least 0 | +112.6 ps, no failing endpoint | `make synth` |
-| Layout, every unit at its `make pnr` size: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | not met. Clean: `slx_key`, `slx_dma`, `slx_dbg`, `slx_ring`, `slx_stage`, `slx_cpa`, `slx_regs` (before its proved-equivalent split) and `slx_ctl` and `slx_red` (final RTL, +27.9 and +321.1 ps setup at WC, +7.0 and +3.5 ps hold at BC). `slx_chk` has not finished detailed routing, and `slx_cpl` and `slx_seq` have not been laid out on the final RTL (see the known issues) | `make pnr` |
+| Layout, every unit at its `make pnr` size: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | not met. Clean: `slx_key`, `slx_dma`, `slx_dbg`, `slx_ring`, `slx_stage`, `slx_cpa`, `slx_regs` (before its proved-equivalent split) and `slx_ctl`, `slx_red` and `slx_seq` (final RTL, +27.9, +321.1 and +212.7 ps setup at WC, +7.0, +3.5 and +1.0 ps hold at BC). `slx_chk` has not finished detailed routing, and `slx_cpl` has not been laid out on the final RTL (see the known issues) | `make pnr` |
 | Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` (`scripts/gate.sh`) |
 | Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 100.00% (603 of 603), and 182 of 182 named points | `make faults` |
 | Same at W = 64 | at least 99% | 100.00% (283 of 283), and 176 of 176 named points | `make faults` |
-| Mutants: one-line RTL faults drawn across the units, each caught by its test or proved equivalent, at most two waived | every row caught or proved, at most 2 waived | README_MUTANTS | `make ci` (`make mutants`, `make mutant-proofs`) |
+| Mutants: one-line RTL faults drawn across the units, each caught by its test or proved equivalent, at most two waived | every row caught or proved, at most 2 waived | 48 rows: 44 caught, m01, m06 and m22 proved equivalent by SymbiYosys miters that `make ci` reruns, m04 waived | `make ci` (`make mutants`, `make mutant-proofs`) |
 | The two Bezout invariants of the core on every cycle, W = 8 to 16 | proved | closed at W = 8 by the chain of load, step, run, hold and ring-step proofs in the test plan (the `bezout` file passed in 345 s), not by one proof. The run proof at W = 12 and 16 is undecided after 40 minutes | `make formal` |
 | Shift and zero-detect lemmas against plain arithmetic, W = 8 | proved | PASS | `make ci` (`make formal-ci`) |
 | Exactly-once, in-order records per context, two contexts, small rings (`order_cpl`, `order_ring`) | proved, depth stated | PASS, bounded at depth 13 and 16; the unbounded `order_pdr` runs timed out undecided | `make ci` (`make formal-ci`), `make formal` |
 | Abort ends within a bound, same harness | proved, depth stated | PASS, unbounded by k-induction (`order_abort`): 43 cycles with the harness read DMA (depth 45, 1,328 s) and 27 cycles with a one-cycle read DMA (depth 29, 734 s), which fails when set to 26 | `make formal` |
-| Abort of a context at the top level, counted from the accepted CTX_CTRL.abort write, with other contexts' jobs running, fetched ahead, halted, stalled on the key port or flooding the completion path | within C + k*L + S of the interface specification | README_ABORT | `make ci` (`make test`) |
+| Abort of a context at the top level, counted from the accepted CTX_CTRL.abort write, with other contexts' jobs running, fetched ahead, halted, stalled on the key port or flooding the completion path | within C + k*L + S of the interface specification | 35 aborts of `abort_blocked`, `abort_key` and `abort_halted` took at most 52 cycles against bounds of 8,776 to 48,014 cycles. `abort_flood` (records of the aborting context stored while every other context floods the completion path with the W channel stalled 95% of the time) took 904 to 7,553 cycles against 26,796 to 318,536, with 41 to 212 write bursts ahead of its last record against write terms of 146 to 638, and at most one record of every other context between two of its records. Every build of the top list with two or more contexts, one seed each | `make ci` (`make test`) |
 | Termination within the constant-time bound, W = 8 | proved, depth stated | PASS, bounded at depth 20 (1,682 s) | `make formal` |
 | Constant-time cycle count independent of the data, W = 8 | proved | README_CT | `make formal` |
-| Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | README_COVERAGE | `make ci` (`make coverage`) |
-| Covergroup bins of the unit, core and top-level testbenches and RTL cover properties | every bin hit or excluded | README_BINS | `make ci` (`make coverage`) |
+| Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.8% of lines (1,454 of 1,472), 97.3% of branches (1,121 of 1,152) | `make ci` (`make coverage`) |
+| Covergroup bins of the unit, core and top-level testbenches and RTL cover properties | every bin hit or excluded | 493 of 493, 2 excluded with their reasons | `make ci` (`make coverage`) |
 
 The constant-time bound study (`make nct`) runs every pair exhaustively up to
 w = 8 in its quick form and to w = 12 in full, and an annealing search at 16
