@@ -16,32 +16,36 @@ engine.
 Layout
 ------
 
-The units below have no clean layout on the final RTL. ``slx_chk`` has had
-two attempts, and its best figure is given. ``slx_cpl`` and ``slx_regs``
-have not been laid out on the final RTL, because ``slx_red`` needed the
-memory of the machine to itself in detailed routing.
+The units below have no clean layout on the final RTL. ``slx_chk`` has
+had three attempts and ``slx_cpl`` two, and their best figures are given.
+``slx_regs`` has not been laid out again since its split, because
+``slx_red`` needed the memory of the machine to itself in detailed
+routing.
 
 - ``check:pnr_slx_chk`` (W = 64): detailed routing has not finished. On the
   current RTL of ``slx_chk`` (29,708 cells), the best run reached +19.7 ps
   setup at WC and +6.0 ps hold at BC after global routing. Its first pass
   of detailed routing left 7,268 violations on three threads and the run
   was stopped for time. The other run was killed by the kernel at 7.6 GB
-  beside two other layout runs. It has not been run with the six AO and OA
-  cell families left out.
-- ``check:pnr_slx_cpl`` (W = 128): not laid out on the final RTL, which
-  drives every output from registers, keeps in-order records behind ready
-  stored ones and checks the result token. The one run on an earlier split
-  RTL failed setup at WC after clock tree synthesis by 234.5 ps, on an
-  input-to-output path from ``abort_i`` to ``err_ready_o`` that the RTL has
-  since removed. The final RTL synthesized alone (``syn/synth.sh slx_cpl
-  rtl/top.f W=128 NUM_CORES=1 NUM_CTX=8``, before the reorder rule and the
-  token check) had 63,842 cells and +274.7 ps, with no path from an input
-  port to an output port.
+  beside two other layout runs. A third run with the six AO and OA cell
+  families left out (29,866 cells) reached +1.4 ps setup at WC and +6.7 ps
+  hold at BC after global routing, and was stopped at the start of
+  detailed routing to leave the memory to ``slx_cpl``. The best figure is
+  that of the second run.
+- ``check:pnr_slx_cpl`` (W = 128): detailed routing has not finished. On
+  the final RTL, with the six cell families left out (43,531 cells, 52,034
+  instances after global routing), the setup slack at WC after global
+  routing was +12.8 ps and the hold slack at BC +5.0 ps. The first pass of
+  detailed routing left 9,211 violations on four threads, and the run was
+  stopped in the first repair pass at 17.3 GB, because the machine had no
+  memory left beside the ``make ci`` run. The one earlier run, on an older
+  split RTL, failed setup at WC after clock tree synthesis by 234.5 ps on an
+  input-to-output path that the RTL has since removed.
 - ``check:pnr_slx_regs`` (W = 128): the split was proved equivalent to the
   RTL of the layout in the timing notes of the microarchitecture, but its own
   layout run was stopped in detailed routing (3,355 violations after the
   first pass) to give ``slx_red`` the memory it needs. The worst path of the
-  earlier layout runs from ``count_error_i`` and ``count_rerun_i`` into a
+  earlier layout runs ran from ``count_error_i`` and ``count_rerun_i`` into a
   32-bit job counter, with +10.9 ps at WC after routing and -2.9 ps after
   global routing.
 - The layouts of ``slx_key``, ``slx_dma``, ``slx_dbg``, ``slx_ring``,
