@@ -77,7 +77,13 @@ algebra and bounded ordering proofs in ``make ci``.
   final RTL in 1,682 s. The constant-time proof is bounded at depth 104 and
   only at W = 8, takes the arithmetic flags from the other proofs, and does
   not cover secret jobs or a result slot or handshake that is not ready.
-  CT_PROOF_STATUS
+- ``check:formal_ct``: the constant-time proof has not been rerun to
+  completion on the final RTL. Both tasks passed depth 104 on the RTL
+  before the token check moved to ``slx_cpl`` and before the load word
+  check and the zero-flag clear. On the final RTL ``scripts/formal.sh ct``
+  ran both tasks beside layout jobs and had no failure up to step 59 of 104
+  in either task when it was stopped for time, after 2 hours 55 minutes
+  (about 2 hours of CPU each).
 - The ordering proofs cover ``slx_cpl_reorder`` and ``slx_ring`` apart, not
   ``slx_ring`` and the whole ``slx_cpl`` together. The result slots, the
   write path and the notice that ``slx_cpl`` returns to the ring are free

@@ -753,7 +753,7 @@ bezout_w16                  run8 at W = 16                                smtbmc
                                                                           1-induction
 termination case0 to case7  a or b is zero within N_ct(8) = 14 updates,   abc bmc3        20           2 to 5 min    PASS
                             with no hold before it (W = 8)                                             per case
-ct valid, errors            Two cores in constant-time mode on different  abc bmc3        104          60 min        PASS
+ct valid, errors            Two cores in constant-time mode on different  abc bmc3        104          60 min        see below
                             operands take, finish and release in the                                   (valid),
                             same cycles, and the first result comes by                                 85 min
                             step 102 (W = 8)                                                           (errors)
@@ -825,7 +825,10 @@ The errors task allows ST_DONE in both copies, so its pass covers every
 trace of the valid task as well. On the RTL with the debug unit both tasks
 were run to depth 104 and passed. The valid task ran alone on a core of its
 own, on the RTL of commit 5907d07, in 3,586 s (3,389 s of CPU), with
-``sby -f ct.sby valid`` under a hard limit of 150 minutes.
+``sby -f ct.sby valid`` under a hard limit of 150 minutes. On the final
+RTL, with the token check in ``slx_cpl``, the load word check and the
+zero-flag clear, both tasks had no failure up to step 59 when the run was
+stopped after 2 hours 55 minutes beside layout jobs.
 
 Ordering proofs
 ---------------

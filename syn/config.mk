@@ -118,6 +118,8 @@ export DONT_USE_CELLS
 SLX_HOLD_MARGIN_slx_cpa = 10
 # slx_ctl ended 1.1 ps short of hold on an input path with the 5 ps margin.
 SLX_HOLD_MARGIN_slx_ctl = 10
+# slx_regs ended 0.5 ps short of hold at BC on the split RTL with 5 ps.
+SLX_HOLD_MARGIN_slx_regs = 10
 export HOLD_SLACK_MARGIN = $(or $(SLX_HOLD_MARGIN_$(DESIGN)),5)
 export PRE_CTS_TCL = $(SLX_ROOT)/syn/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SLX_ROOT)/syn/repair.tcl
