@@ -18,9 +18,6 @@ Layout
 
 The units below have no clean layout on the final RTL. ``slx_chk`` has
 had three attempts and ``slx_cpl`` two, and their best figures are given.
-``slx_regs`` has not been laid out again since its split, because
-``slx_red`` needed the memory of the machine to itself in detailed
-routing.
 
 - ``check:pnr_slx_chk`` (W = 64): detailed routing has not finished. On the
   current RTL of ``slx_chk`` (29,708 cells), the best run reached +19.7 ps
@@ -41,15 +38,8 @@ routing.
   memory left beside the ``make ci`` run. The one earlier run, on an older
   split RTL, failed setup at WC after clock tree synthesis by 234.5 ps on an
   input-to-output path that the RTL has since removed.
-- ``check:pnr_slx_regs`` (W = 128): the split was proved equivalent to the
-  RTL of the layout in the timing notes of the microarchitecture, but its own
-  layout run was stopped in detailed routing (3,355 violations after the
-  first pass) to give ``slx_red`` the memory it needs. The worst path of the
-  earlier layout runs ran from ``count_error_i`` and ``count_rerun_i`` into a
-  32-bit job counter, with +10.9 ps at WC after routing and -2.9 ps after
-  global routing.
 - The layouts of ``slx_key``, ``slx_dma``, ``slx_dbg``, ``slx_ring``,
-  ``slx_stage``, ``slx_cpa`` and ``slx_regs`` were made before the six AO
+  ``slx_stage`` and ``slx_cpa`` were made before the six AO
   and OA cell families were left out of synthesis. Their figures are for
   the same RTL with the full cell set, and they have not been repeated.
 - ``slx_core`` is laid out unit by unit at W = 64. The paths between its

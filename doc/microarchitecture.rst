@@ -902,8 +902,8 @@ The unit constraints differ from a chip boundary in four ways:
   in ``syn/constraint.sdc``. Every other port keeps 20 ps.
 - The unit reset has a minimum input delay of 100 ps, a clock-to-q and four
   buffers of the top-level reset tree.
-- Hold is repaired to a margin of 5 ps (10 ps in ``slx_cpa`` and
-  ``slx_ctl``), and hold repair may add buffers up to 60% of the instances.
+- Hold is repaired to a margin of 5 ps (10 ps in ``slx_cpa``, ``slx_ctl``
+  and ``slx_regs``), and hold repair may add buffers up to 60% of the instances.
 
 Hold repair puts a buffer on nearly every enabled flop, because the path
 from its own Q through the enable mux back to D has only +2 to +4 ps of hold
@@ -925,19 +925,18 @@ Unit           Size      Instances  Setup WC  Hold BC  Setup BC  Hold WC
 ``slx_stage``  W = 128      50,882    +108.6     +1.0    +406.4    +17.3
 ``slx_red``    W = 64      109,060    +321.1     +3.5    +707.4    +19.8
 ``slx_cpa``    W = 64       49,014    +207.5     +6.3    +404.9    +44.0
-``slx_regs``   W = 128      49,535     +10.9     +2.4    +640.0    +29.2
+``slx_regs``   W = 128      51,525     +26.2     +4.6    +645.0    +30.3
 =============  ========  =========  ========  =======  ========  =======
 
 Slacks are in picoseconds, and the instances include the tap, fill and hold
-buffer cells. ``slx_red``, ``slx_ctl`` and ``slx_seq`` were laid out on the
-final RTL with the six cell families left out. ``slx_red`` (39,903 cells from the
+buffer cells. ``slx_red``, ``slx_ctl``, ``slx_seq`` and ``slx_regs`` were
+laid out on the final RTL with the six cell families left out. ``slx_red`` (39,903 cells from the
 flow's synthesis) needs about 14.8 GB in detailed routing, which took 28
 minutes on eight threads with 8,567, 760, 322, 10 and 0 violations per
 pass. With every cell allowed its first pass had left 12,729 violations,
 and the repair passes had not converged after 2 hours 24 minutes. The other rows were laid out with every cell allowed, on
 RTL that is equal to the final RTL or was proved equivalent to it by the
-Yosys equivalence passes at the ``make pnr`` parameters (the split of
-``slx_regs`` among them). ``slx_key``,
+Yosys equivalence passes at the ``make pnr`` parameters. ``slx_key``,
 ``slx_ctl``, ``slx_seq`` and ``slx_dbg`` are placed at 45% utilization with a placement
 density of 0.55, the other units at 30% and 0.40. The units that have no
 clean layout on the final RTL are listed in the known issues.
