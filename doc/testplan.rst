@@ -967,7 +967,11 @@ Mutants
 half in control units and half in datapath units, with the fault picked from
 a fixed list of operators. ``make mutants`` applies each row to a copy of the
 tree and runs the check named in the row, and the row passes when that check
-fails. A row whose line no longer holds its old text leaves the table. Rows
+fails. Later draws only add rows, taken with ``--changed-since`` from the
+lines changed since the draw before, so their split by role follows the
+changed lines. Rows m54 to m59 are all in control units (``slx_cpl`` and
+``slx_seq``), because no datapath line changed in that interval.
+A row whose line no longer holds its old text leaves the table. Rows
 m08 (``slx_regs``) and m16 (``slx_stage``) left it this way, because the halt
 bit is now kept per core and the staging read enables are built per slot.
 
