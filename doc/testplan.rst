@@ -282,13 +282,17 @@ Three tests check orderings of the interface specification at the ports:
   not fall.
 - In ``zeroize`` the strap is set and the lock is clear. Each secret job of
   context 0 runs while, with two or more cores, a public job of context 1 is
-  halted before its first update on another core. The testbench reads the
+  halted before its first update on another core. Round ``i`` aims its
+  secret job at core ``i mod NUM_CORES``. The public job is held on the next
+  core and every other core is halted until the secret job is staged, so the
+  dispatch rule leaves only the target core. The testbench reads the
   slot storage of every core by hierarchy, with the paths kept in
   ``dv/top/slx_tb_zero_paths.svh``. In the cycle in which the secret job's
   record address is first valid on AW, every staging and result bank must be
   zero or hold what it held before the job, and the job must have changed at
-  least one staging bank (and one result bank for a DONE job). The core of the
-  secret job is the one that refuses a DBG_CTRL write while the job is staged.
+  least one staging bank of the target core (and one result bank for a DONE
+  job). The core of the secret job is the one that refuses a DBG_CTRL write
+  while the job is staged.
   After the record, that core must answer the debug window again within 2,000
   cycles, and then its staging banks are checked once more. It must read IDLE
   and answer a DBG_DATA read of every register with SLVERR and zero data. A
@@ -324,14 +328,15 @@ invertible, a constant-time zero operand (substituted), a key error and an
 abort in the core. The same registers are
 asserted zero by the ``Zeroized`` assertions of the core units and of
 ``slx_core`` in every simulation. ``zeroize`` runs at W = 64 and 256 with one and two
-cores. The watch is placed in every core of the build, but the dispatch puts
-each secret job of this test on core 0, so the other cores are not read.
+cores. With two cores the rounds alternate between the cores, and core 1
+takes the key error and the job aborted while staged. The test fails when
+the core that refuses debug is not the target, or when a core of the build
+has offered no secret result by the end of the test.
 
 The debug window reads a core only while it is halted in ITER, so it does
 not show an idle core after a secret job. We also read the next public job,
 halted before its first update, whose state must equal its start state
-exactly. With one core that job always runs on the core of the secret job.
-With two cores the dispatch places it on the other core in every round.
+exactly. That job is held on the core of the secret job in every round.
 
 ``dv/top/tests.list`` holds one run per line as the test name, the build
 width and, for ``reorder``, the least number of cores. Every line runs with

@@ -128,10 +128,11 @@ class slx_tb_dbg_tests;
 
   // Holds a job halted before its first update and returns its core, with the other
   // cores released. A halted core takes no new job, so the other cores are halted first
-  // and the job can only go to the last one. That core is halted at the first operand
-  // read, which comes at least the memory latency before the job can reach ITER.
-  task hold_job(int unsigned c, slx_tb_job job, output int core);
-    int unsigned target = env.num_cores - 1;
+  // and the job can only go to the chosen one, the last core unless one is named. That
+  // core is halted at the first operand read, which comes at least the memory latency
+  // before the job can reach ITER.
+  task hold_job(int unsigned c, slx_tb_job job, output int core, input int chosen = -1);
+    int unsigned target = chosen < 0 ? env.num_cores - 1 : chosen;
     int unsigned from = env.mem.log.size();
     bit staged;
     core = -1;

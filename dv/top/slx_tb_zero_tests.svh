@@ -12,7 +12,6 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
 
   slx_tb_dbg_tests debug;
   slx_tb_dbg dbg;
-  int unsigned probes_on_secret_core;
 
   function new(slx_tb_env env, virtual slx_tb_ctl_if ctl, int unsigned seed);
     super.new(env, ctl, seed);
@@ -114,11 +113,12 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
     end
   endfunction
 
-  function int unsigned touched(bit staging);
+  function int unsigned touched(bit staging, int core = -1);
     int unsigned count = 0;
     int unsigned banks = staging ? ZeroStageBanks : ZeroResultBanks;
     for (int unsigned i = 0; i < env.num_cores * banks; i++)
-    if (staging ? slx_tb_zero_stage_touched[i] : slx_tb_zero_result_touched[i]) count++;
+    if ((core < 0 || i / banks == core) && (staging ? slx_tb_zero_stage_touched[i] : slx_tb_zero_result_touched[i]))
+      count++;
     return count;
   endfunction
 
@@ -147,7 +147,9 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
   // ONE SECRET JOB
   // A job aborted in its staging slot may post its record before the slot is
   // cleared, so its staging banks are checked when debug is permitted again.
-  task zero_round(slx_tb_key_plan plan, zero_end_e ending, string where);
+  // Every core but the target is halted or holds the public job, so the
+  // secret job can only be dispatched to the target.
+  task zero_round(slx_tb_key_plan plan, zero_end_e ending, int unsigned target, string where);
     slx_tb_job beside;
     slx_tb_job probe;
     int public_core = -1;
@@ -161,9 +163,11 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
     // public job halted on another core
     if (env.num_cores > 1) begin
       beside = plain("beside");
-      debug.hold_job(1, beside, public_core);
+      debug.hold_job(1, beside, public_core, (target + 1) % env.num_cores);
       if (public_core >= 0) check_halted(public_core, beside, $sformatf("%s, public job before", where));
     end
+    for (int unsigned core = 0; core < env.num_cores; core++)
+    if (core != target && int'(core) != public_core) dbg.halt(core);
 
     // secret job with the storage watched up to its record
     slx_tb_zero_low  = env.ctx[0].cq_base;
@@ -173,6 +177,10 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
     env.submit(0, plan.job);
     wait_request(plan);
     find_secret_core(public_core, where, secret_core);
+    if (secret_core >= 0 && secret_core != int'(target))
+      slx_tb_error($sformatf("%s: secret job staged on core %0d, expected core %0d", where, secret_core, target));
+    for (int unsigned core = 0; core < env.num_cores; core++)
+    if (int'(core) != secret_core && int'(core) != public_core) dbg.halt(core, 0);
     if (ending == ZERO_ABORT_CORE) begin
       wait_sent(plan, total_words(plan));
       cycles(40);
@@ -199,10 +207,10 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
                       0
                   )
                   ));
-      if (plan.mode != KEY_SILENT && touched(1) == 0)
-        slx_tb_error($sformatf("%s: no staging bank changed during the job", where));
-      if (ending == ZERO_END && plan.status == ST_DONE && touched(0) == 0)
-        slx_tb_error($sformatf("%s: no result bank changed during the job", where));
+      if (plan.mode != KEY_SILENT && touched(1, target) == 0)
+        slx_tb_error($sformatf("%s: no staging bank of core %0d changed during the job", where, target));
+      if (ending == ZERO_END && plan.status == ST_DONE && touched(0, target) == 0)
+        slx_tb_error($sformatf("%s: no result bank of core %0d changed during the job", where, target));
     end
 
     // debug permitted again once the core and its slot are clear
@@ -225,12 +233,11 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
       slx_tb_error($sformatf("%s: the job ended with status %0h before the abort", where, plan.job.seen_status));
     check_clears(secret_core, ending, clears, dirty, where);
 
-    // a public job halted right after the secret one, on the same core where the dispatch allows it
+    // a public job halted right after the secret one, on the same core
     probe = plain("probe");
-    debug.hold_job(1, probe, probe_core);
+    debug.hold_job(1, probe, probe_core, target);
     if (probe_core >= 0) begin
       check_halted(probe_core, probe, $sformatf("%s, next public job", where));
-      if (probe_core == secret_core) probes_on_secret_core++;
       dbg.halt(probe_core, 0);
     end
     env.wait_all(100000);
@@ -273,11 +280,16 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
         end
         default: plan = secret("secret");
       endcase
-      zero_round(plan, ending, $sformatf("zeroize %0d, %s", i, plan.job.describe()));
+      zero_round(plan, ending, i % env.num_cores, $sformatf("zeroize %0d, core %0d, %s", i, i % env.num_cores,
+                                                             plan.job.describe()));
     end
-    slx_tb_note(
-        $sformatf(
-        "zeroize: %0d of %0d next public jobs ran on the core of the secret job", probes_on_secret_core, SECRET_JOBS));
+
+    // every core zeroized
+    for (int unsigned core = 0; core < env.num_cores; core++)
+    if (slx_tb_clear_count[core] == 0) slx_tb_error($sformatf("zeroize: core %0d never offered a secret result", core));
+    else
+      slx_tb_note($sformatf("zeroize: core %0d offered %0d secret results, %0d registers nonzero", core,
+                            slx_tb_clear_count[core], slx_tb_clear_dirty[core]));
     slx_tb_clear_watch = 1'b0;
     ctl.debug_en = 1'b0;
     env.finish();
