@@ -146,8 +146,6 @@ Weaknesses
   close to the 160-cycle budget.
 - ``make test`` runs every top-level test with one seed of the random
   initial state. Other seeds were run by hand on the W = 64 list only.
-- ``zeroize`` dispatches every secret job to core 0, so the watch on the
-  other cores of a build is compiled but never read.
 - The interrupt timer cases of a COAL_TIMEOUT write that meets a running
   timer, a COAL_COUNT write compared at the next record and a timer that
   wraps while COAL_TIMEOUT is 0 are not exercised at the top level.
