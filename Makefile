@@ -121,9 +121,11 @@ unit-key:
 test-core:
 	@JOBS=$(JOBS) scripts/core_tests.sh
 
-# Every build of dv/top/configs.list, with the check names of scripts/top_tests.sh.
+# Every build of dv/top/configs.list, with the check names of scripts/top_tests.sh,
+# then the one-core W = 64 list again from a second random initial state.
 test-top:
 	@JOBS=$(JOBS) scripts/top_tests.sh
+	@JOBS=$(JOBS) TOP_SEED=2 scripts/top_tests.sh c1_w64
 
 # PROOFS AND MUTANTS
 FORMAL_PROOFS := shift zero algebra bezout bezout_w12 bezout_w16 termination ct order_cpl order_ring order_abort order_pdr

@@ -144,8 +144,9 @@ Weaknesses
   bound.
 - A constant-time INV at W = 1,024 spends 152 cycles outside the reduction,
   close to the 160-cycle budget.
-- ``make test`` runs every top-level test with one seed of the random
-  initial state. Other seeds were run by hand on the W = 64 list only.
+- ``make test`` runs the one-core W = 64 list from two seeds of the random
+  initial state and every other build from one. Seed 3 of that list was run
+  by hand and passed.
 - The interrupt timer cases of a COAL_TIMEOUT write that meets a running
   timer, a COAL_COUNT write compared at the next record and a timer that
   wraps while COAL_TIMEOUT is 0 are not exercised at the top level.

@@ -359,6 +359,10 @@ tests each one runs, and ``make test`` runs all of them. A check is named
 ``top_TEST_cCORES_wW``, with ``_xN`` added when the build has N contexts
 other than eight (``top_smoke_c1_w64_x1``).
 
+Every build starts from the random initial state of Verilator seed 1. The
+one-core W = 64 build then runs its whole list again from seed 2, and those
+checks end in ``_s2``. ``TOP_SEED`` picks the seed of a run by hand.
+
 ======  =====  ========  ============================================================
 W       Cores  Contexts  Tests
 ======  =====  ========  ============================================================

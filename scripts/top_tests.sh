@@ -10,6 +10,10 @@ jobs=${JOBS:-$(nproc)}
 tests=dv/top/tests.list
 configs=dv/top/configs.list
 time_limit=${TOP_TIME_LIMIT:-1200}
+export TOP_SEED=${TOP_SEED:-1}
+TOP_SUFFIX=
+[ "$TOP_SEED" = 1 ] || TOP_SUFFIX=_s$TOP_SEED
+export TOP_SUFFIX
 
 config_name() {
   local w=$1 cores=$2 contexts=$3
@@ -56,7 +60,7 @@ coverage=
 if [ "${COVERAGE:-0}" = 1 ]; then
   coverage="--coverage-line --coverage-user dv/coverage/coverage.vlt"
   mkdir -p build/coverage/dat
-  awk '{print "top_" $5 "_" $1}' build/top/runs.txt >>build/coverage/expected.txt
+  awk -v suffix="$TOP_SUFFIX" '{print "top_" $5 "_" $1 suffix}' build/top/runs.txt >>build/coverage/expected.txt
 fi
 export coverage
 
@@ -77,7 +81,7 @@ build_one() {
   [ "$name" = c1_w64 ] && groups=(--output-groups 8)
   mkdir -p "build/top/$name"
   # shellcheck disable=SC2086
-  scripts/run_check.sh "build_top_$name" verilator $coverage --binary --timing --assert \
+  scripts/run_check.sh "build_top_$name$TOP_SUFFIX" verilator $coverage --binary --timing --assert \
     -x-assign unique -x-initial unique -Wno-WIDTH -Wno-MULTIDRIVEN --replication-limit 16384 -O2 \
     -MAKEFLAGS "OPT_FAST=$fast OPT_SLOW=-O0 OPT_GLOBAL=$fast" --output-split-cfuncs 2000 "${groups[@]}" \
     --top-module tb_slx_top -GW="$w" -GNUM_CORES="$cores" -GNUM_CTX="$contexts" \
@@ -99,7 +103,7 @@ run_one() {
   local dir=build/top/$name
   local cases=dv/tests/cases/top_$test.txt
   local log=$dir/$test.log
-  [ "$TOP_SEED" = 1 ] || log=$dir/${test}_s$TOP_SEED.log
+  [ "$TOP_SEED" = 1 ] || log=$dir/$test$TOP_SUFFIX.log
   local source=()
   [ -f "$cases" ] && source=(--jobs "$cases")
   [ -x "$dir/sim" ] || { echo "no simulator in $dir"; return 1; }
@@ -113,7 +117,7 @@ run_one() {
     cp "$dir/$test.all" "$dir/$test.vec"
   fi
   local dat=()
-  [ -n "$coverage" ] && dat=("+verilator+coverage+file+build/coverage/dat/top_${test}_$name.dat")
+  [ -n "$coverage" ] && dat=("+verilator+coverage+file+build/coverage/dat/top_${test}_$name$TOP_SUFFIX.dat")
   # A failed assertion does not stop the run, so that the test still ends and
   # writes its coverage data. The check fails on the error line instead.
   timeout "$TOP_TIME_LIMIT" "$dir/sim" +TEST="$test" +VECTORS="$dir/$test.vec" +SEED=1 +verilator+seed+"$TOP_SEED" \
@@ -122,11 +126,8 @@ run_one() {
 }
 export -f run_one
 export TOP_TIME_LIMIT=$time_limit
-export TOP_SEED=${TOP_SEED:-1}
-suffix=
-[ "$TOP_SEED" = 1 ] || suffix=_s$TOP_SEED
 
 # Runs go widest first, so the long ones do not trail at the end.
 xargs -P "$jobs" -L 1 bash -c \
-  'scripts/run_check.sh "top_${4}_$0'"$suffix"'" bash -c "run_one $0 $1 $4 $5"' <build/top/runs.txt
+  'scripts/run_check.sh "top_${4}_$0$TOP_SUFFIX" bash -c "run_one $0 $1 $4 $5"' <build/top/runs.txt
 exit 0
