@@ -53,6 +53,9 @@ class slx_tb_tests;
       end
       "irq": test_irq();
       "irq_race": test_irq_race();
+      "irq_timeout": test_irq_timeout();
+      "irq_count": test_irq_count();
+      "irq_wrap": test_irq_wrap();
       "reorder": test_reorder();
       "abort_blocked", "abort_key", "abort_halted", "abort_flood", "weights": begin
         slx_tb_abort_tests abort_tests = new(env, ctl, rng.next32());
@@ -1266,6 +1269,7 @@ class slx_tb_tests;
 
   `include "slx_tb_irq.svh"
   `include "slx_tb_irq_race.svh"
+  `include "slx_tb_irq_timer.svh"
   `include "slx_tb_cfg.svh"
 
 endclass
