@@ -148,9 +148,6 @@ Weaknesses
   initial state. Other seeds were run by hand on the W = 64 list only.
 - ``zeroize`` dispatches every secret job to core 0, so the watch on the
   other cores of a build is compiled but never read.
-- The interrupt timer cases of a COAL_TIMEOUT write that meets a running
-  timer, a COAL_COUNT write compared at the next record and a timer that
-  wraps while COAL_TIMEOUT is 0 are not exercised at the top level.
 - No top test presents a key word for an ended request that is still
   waiting when its ID is freed, holds back a stale key word with a low
   ``key_in_ready_o``, lets a halt write meet a secret dispatch, or stalls

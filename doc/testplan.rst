@@ -131,6 +131,11 @@ Interrupt coalescing by count and timeout          irq              count 0 and 
 Interrupt flag, mask, W1C and error bit            irq              flag restarts the count, rejected job counts, mask, error
 IRQ_STATUS clear against a completion event        irq_race         response 20 cycles before to 3 after the clear, enabled
                                                                     and masked, meeting offset from the irq_o delays
+COAL_TIMEOUT write against a running timer         irq_timeout      shortened below and above the elapsed time, lengthened,
+                                                                    both terms equal and one cycle apart
+COAL_COUNT write against pending records           irq_count        lowered below, to and to 0, raised, write -3 to +4 cycles
+                                                                    from a record response
+Coalescing timer wrapped under COAL_TIMEOUT 0      irq_wrap         write before the wrap and 600 cycles into the next lap
 Records of one context reordered across cores      reorder          long constant-time job, short jobs on the other core
 Abort behind another context's running jobs        abort_blocked    one job staged, one fetched, other writes in flight, restart
 Abort with the key port paused or held             abort_key        operand words paused, own packet held, other packet held
@@ -249,6 +254,35 @@ that sees the new state, so the port-level check above remains the exact one.
   the first context has fetched all it posted, every stretch of ``N``
   consecutive fetches must give each context ``n_c`` fetches with
   ``|n_c - N*w_c/sum(w)| < w_c``.
+
+In the coalescing tests the register port is otherwise idle and the memory
+holds the response of the deciding record, so that a register write and a
+record response can be placed on chosen edges. Every trial must end with
+exactly one rise of ``irq_o``, in the cycle that the interface specification
+gives. IRQ_STATUS is read once per trial, with its AR handshake in the cycle
+before the rise (it must read 0) or in the cycle of the rise (it must read
+1), because a read returns the value of the cycle after its handshake. Most
+cases run twice, once with each read.
+
+- ``irq_timeout`` starts the timer of context 0 with one record under
+  COAL_COUNT 255 and writes COAL_TIMEOUT while it runs. The rise must come in
+  the later of ``t + C + 3`` with the new value and ``w + 4``. A timeout of
+  3,000 is shortened to 100 after 400 cycles and to 400 after 100, 300 is
+  lengthened to 900 after 100, and 202 to 700 after 200. Writes of 300, 301
+  and 302 after 300 cycles put the two terms one cycle apart, equal, and one
+  cycle apart the other way.
+- ``irq_count`` primes records under one COAL_COUNT, writes another and adds
+  records. No event may come from the write itself. The next record must
+  raise the event when the count is lowered below the number pending, to it
+  or to 0, and the fifth record when it is raised from 3 to 5. A write of 3
+  against two records pending under 5 is then accepted -3 to +4 cycles from
+  the third record's response. That record must be compared with 5 at
+  negative offsets and with 3 from offset 2 on. The specification gives no
+  outcome at offsets 0 and 1, so either is taken and the run reports which.
+- ``irq_wrap`` writes COAL_TIMEOUT to a timer that has run under 0 for 600,
+  200 and 2^16 + 600 cycles. After a wrap we take ``t`` to be the start of
+  the current lap, so a write of 1,000 must raise ``irq_o`` in
+  ``t + 2^16 + 1003``, and writes of 200 and 602 in ``w + 4`` and ``w + 5``.
 
 Three tests check orderings of the interface specification at the ports:
 
