@@ -921,12 +921,15 @@ masked, leaves ``irq_o`` as it is.
   the last completion event or after the context was enabled. Its event
   reports every record whose B handshake is in cycle ``t + C`` or earlier. A
   record in cycle ``t + C + 1`` starts a new count and a new timer.
-- A COAL_COUNT write is compared at the next record, which raises the event
-  if the count has already reached the new value.
+- A COAL_COUNT write accepted in cycle ``w`` is compared at the next record,
+  which raises the event if the count has already reached the new value. A
+  record whose B handshake is in cycle ``w`` or earlier is compared with the
+  old value, and one in cycle ``w + 1`` or later with the new value.
 - A COAL_TIMEOUT write accepted in cycle ``w`` applies to a timer that is
   already running. Its event then changes ``irq_o`` in the later of cycles
   ``t + C + 3`` (with the new ``C``) and ``w + 4``. The timer keeps counting
-  while COAL_TIMEOUT is 0, modulo 2^16.
+  while COAL_TIMEOUT is 0, modulo 2^16, so after ``k`` wraps ``t`` stands for
+  ``t + k*2^16``, the start of the lap in which the write is accepted.
 
 An IRQ_STATUS write clears its bits in cycle ``t + 2`` of the table, the
 cycle after it is performed. An event that sets a bit in that cycle or later

@@ -147,9 +147,6 @@ Weaknesses
 - ``make test`` runs the one-core W = 64 list from two seeds of the random
   initial state and every other build from one. Seed 3 of that list was run
   by hand and passed.
-- The interrupt timer cases of a COAL_TIMEOUT write that meets a running
-  timer, a COAL_COUNT write compared at the next record and a timer that
-  wraps while COAL_TIMEOUT is 0 are not exercised at the top level.
 - No top test presents a key word for an ended request that is still
   waiting when its ID is freed, holds back a stale key word with a low
   ``key_in_ready_o``, lets a halt write meet a secret dispatch, or stalls
