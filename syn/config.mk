@@ -94,6 +94,9 @@ SLX_DENSITY_slx_ring = 0.40
 # detailed routing.
 SLX_UTILIZATION_slx_cpl = 30
 SLX_DENSITY_slx_cpl = 0.40
+# slx_chk left 7,268 violations after the first routing pass at 45%.
+SLX_UTILIZATION_slx_chk = 30
+SLX_DENSITY_slx_chk = 0.40
 export CORE_UTILIZATION = $(or $(SLX_UTILIZATION_$(DESIGN)),45)
 export PLACE_DENSITY = $(or $(SLX_DENSITY_$(DESIGN)),0.55)
 export MACRO_PLACE_HALO = 2 2
