@@ -15,6 +15,12 @@ typedef enum {
   KEY_SILENT       // no word at all
 } slx_tb_key_mode_e;
 
+typedef enum {
+  STALE_NONE,
+  STALE_AT_FREE,  // presented in the cycle the final result word is taken, with key_in_ready_o low
+  STALE_BEFORE_FREE  // presented while the final result word is held, and still waiting when it is taken
+} slx_tb_stale_hold_e;
+
 typedef struct {
   int id;  // negative: any ID that is not open when the word is sent
   bit [63:0] data;
@@ -36,6 +42,7 @@ class slx_tb_key_plan;
   int latency = -1;  // cycles to the first word, drawn from the model's range when negative
   bit stale;  // present one more word in the cycle the result packet ends
   bit may_key_error;  // KEY_ERROR is accepted in place of status
+  slx_tb_stale_hold_e stale_hold = STALE_NONE;  // final result word held for a stale word behind a low ready
   slx_tb_key_request request;
 endclass
 
@@ -56,6 +63,8 @@ class slx_tb_key_request;
   longint unsigned last_out;
   bit closed;
   bit stale_sent;
+  longint unsigned hold_start;  // edge from which the final result word was held
+  int unsigned stale_waited_edges;  // edges that word had been on the stream by then
 endclass
 
 class slx_tb_key;
@@ -91,6 +100,15 @@ class slx_tb_key;
   int unsigned stale_waited;  // stale words that stayed on the stream for a cycle or more
   int unsigned stale_beside;  // requests issued while a stale word waited
   int stale_id = -1;  // ID of the stale word on the stream in the cycle just ended
+  int unsigned hold_limit = 400;  // edges a final result word is held for a low key_in_ready_o
+  int unsigned stale_over_free;  // stale words still waiting at the edge that freed their ID
+  int unsigned stale_over_free_early;  // of these, words presented before that edge
+  int unsigned stale_hold_missed;  // holds that ended without a low key_in_ready_o
+  int unsigned in_word_edges;  // edges the word on the stream has been presented
+  bit check_reissue;  // no request may appear with the ID of the word presented an edge before
+  int last_word_id = -1;  // ID on key_in at the edge before the one just sampled
+  int unsigned reissued_after_stale;  // requests issued later with the ID of a stale word
+  bit stale_ids[int unsigned];  // IDs of stale words taken, until a request carries one again
 
   // IN FLIGHT
   bit in_driven;
@@ -265,6 +283,9 @@ class slx_tb_key;
     req_held  = 0;
     out_held  = 0;
     stale_id  = -1;
+    last_word_id = -1;
+    in_word_edges = 0;
+    stale_ids.delete();
   endfunction
 
   function void drive_idle();
@@ -291,6 +312,10 @@ class slx_tb_key;
     request.accepted = slx_tb_cycle;
     if (open[request.id] != null) slx_tb_error($sformatf("key request ID %0d reused while open", request.id));
     if (stale_id >= 0) stale_beside++;
+    if (stale_ids.exists(request.id)) begin
+      reissued_after_stale++;
+      stale_ids.delete(request.id);
+    end
     if (!plans.exists(request.handle) || plans[request.handle].size() == 0) begin
       slx_tb_error($sformatf("key request ID %0d for handle %h without a secret job", request.id, request.handle));
       plan = new();
@@ -426,6 +451,20 @@ class slx_tb_key;
 
   // EDGE PROCESSING
   function void sample ();
+    bit appears = vif.req_valid_q && !req_held;
+    if (in_driven) in_word_edges++;
+    if (check_reissue && appears && last_word_id >= 0 && vif.req_q[41:38] == last_word_id)
+      slx_tb_error($sformatf("key request with ID %0d appears an edge after a word with that ID", last_word_id));
+    last_word_id = in_driven ? in_word.id : -1;
+    if (vif.out_fire_q && vif.out_q[8] && open[vif.out_q[76:73]] != null &&
+        open[vif.out_q[76:73]].plan.stale_hold != STALE_NONE) begin
+      slx_tb_key_request request = open[vif.out_q[76:73]];
+      if (in_driven && in_word.stale && in_word.id == request.id && !vif.in_fire_q) begin
+        request.stale_waited_edges = in_word_edges;
+        stale_over_free++;
+        if (in_word_edges > 1) stale_over_free_early++;
+      end
+    end
     if (!out_ready_last) begin
       bit [CtxMax-1:0] stalled = open_packets();
       if (abort_ctx >= 0 && stalled[abort_ctx]) abort_stalls.push_back(slx_tb_cycle);
@@ -459,12 +498,14 @@ class slx_tb_key;
         in_owner.sent++;
         in_owner.in_cycles.push_back(slx_tb_cycle);
       end
+      if (in_word.stale) stale_ids[in_word.id] = 1'b1;
       if (in_word.drop) begin
         dropped++;
         slx_tb_cover_note(COVER_KEY_DROP, in_word.last, in_word.error, open_count());
       end
       in_driven = 0;
       in_owner  = null;
+      in_word_edges = 0;
     end
     if (vif.out_fire_q) take_result(vif.out_q);
     if (vif.out_fire_q && hold_armed) begin
@@ -513,14 +554,57 @@ class slx_tb_key;
     request = open[vif.out_id];
     if (request == null || !request.plan.stale || request.stale_sent) return;
     request.stale_sent = 1;
-    stale_sent++;
     in_owner  = null;
-    in_word   = '{request.id, {rng.next32(), rng.next32()}, 1'b0, 1'b0, 1'b1, 1'b1};
+    in_word   = stale_word(request);
     in_driven = 1;
   endfunction
 
+  function slx_tb_key_word_t stale_word(slx_tb_key_request request);
+    stale_sent++;
+    return '{request.id, {rng.next32(), rng.next32()}, 1'b0, 1'b0, 1'b1, 1'b1};
+  endfunction
+
+  // The final word of a packet with a stale hold waits until key_in_ready_o
+  // is low with the operand stream free. The ready is read half a cycle before
+  // the edge, so the counts in sample() take only what the edge showed.
+  function void hold_final();
+    slx_tb_key_request request;
+    bit stream_low;
+    bit waiting;
+    if (!vif.out_valid || !vif.out_last) return;
+    request = open[vif.out_id];
+    if (request == null || request.plan.stale_hold == STALE_NONE || request.stale_sent) return;
+    if (request.hold_start == 0) request.hold_start = slx_tb_cycle;
+    stream_low = !vif.in_ready;
+    waiting = in_driven && in_owner == null && in_word.stale && in_word.id == request.id;
+    if (request.plan.stale_hold == STALE_AT_FREE && !in_driven && stream_low) begin
+      in_owner = null;
+      in_word = stale_word(request);
+      in_driven = 1;
+      request.stale_sent = 1;
+      vif.out_ready = 1'b1;
+    end else if (request.plan.stale_hold == STALE_BEFORE_FREE && waiting && stream_low) begin
+      request.stale_sent = 1;
+      vif.out_ready = 1'b1;
+    end else if (request.plan.stale_hold == STALE_BEFORE_FREE && !in_driven && stream_low) begin
+      in_owner = null;
+      in_word = stale_word(request);
+      in_driven = 1;
+      vif.out_ready = 1'b0;
+    end else if (slx_tb_cycle - request.hold_start >= hold_limit) begin
+      // give up and present the word in the final cycle as a plain stale word
+      stale_hold_missed++;
+      request.plan.stale = !waiting;
+      request.stale_sent = waiting;
+      vif.out_ready = 1'b1;
+    end else begin
+      vif.out_ready = 1'b0;
+    end
+  endfunction
+
   function void drive();
-    vif.out_ready  = !out_hold && !rng.chance(out_stall);
+    vif.out_ready = !out_hold && !rng.chance(out_stall);
+    hold_final();
     out_ready_last = vif.out_ready;
     present_stale();
     if (!in_driven) choose_word();

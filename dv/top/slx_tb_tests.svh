@@ -1,6 +1,7 @@
 // Top-level tests, selected by name
 
 typedef class slx_tb_abort_tests;
+typedef class slx_tb_key_race_tests;
 
 class slx_tb_tests;
 
@@ -57,6 +58,10 @@ class slx_tb_tests;
       "abort_blocked", "abort_key", "abort_halted", "abort_flood", "weights": begin
         slx_tb_abort_tests abort_tests = new(env, ctl, rng.next32());
         abort_tests.run(name);
+      end
+      "key_stale_wait", "key_stale_held", "key_halt_cycle", "key_abort_held": begin
+        slx_tb_key_race_tests race_tests = new(env, ctl, rng.next32());
+        race_tests.run(name);
       end
       default: slx_tb_error($sformatf("unknown test %s", name));
     endcase
@@ -1272,3 +1277,4 @@ endclass
 
 `include "slx_tb_key_tests.svh"
 `include "slx_tb_abort_tests.svh"
+`include "slx_tb_key_race_tests.svh"

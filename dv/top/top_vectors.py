@@ -283,6 +283,10 @@ SETS = {
     "abort_halted": set_abort_halted,
     "abort_flood": set_abort_flood,
     "weights": lambda rng, W: short_jobs(rng, 64, 240),
+    "key_stale_wait": lambda rng, W: secret_jobs(rng, W, 130) + short_jobs(rng, W, 30),
+    "key_stale_held": lambda rng, W: secret_jobs(rng, W, 130) + short_jobs(rng, W, 30),
+    "key_halt_cycle": lambda rng, W: secret_jobs(rng, W, 70),
+    "key_abort_held": lambda rng, W: secret_jobs(rng, W, 16) + short_jobs(rng, W, 30),
 }
 
 
