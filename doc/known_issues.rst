@@ -151,11 +151,11 @@ Weaknesses
 - The interrupt timer cases of a COAL_TIMEOUT write that meets a running
   timer, a COAL_COUNT write compared at the next record and a timer that
   wraps while COAL_TIMEOUT is 0 are not exercised at the top level.
-- No top test presents a key word for an ended request that is still
-  waiting when its ID is freed, holds back a stale key word with a low
-  ``key_in_ready_o``, lets a halt write meet a secret dispatch, or stalls
-  the key result stream on one context's packet while another context
-  aborts. ``unit_key``, ``unit_ring`` and ``unit_cpl`` cover these.
+- In ``key_stale_wait`` and ``key_stale_held`` the stale word stays on the
+  stream for only a cycle or two after its ID is freed, and no secret job is
+  waiting for an ID meanwhile. The rule that keeps the ID out of use is
+  therefore seen only as the absence of a request with that ID, never
+  against a request that needs one.
 - A key manager that breaks the key port rules can have a word taken as a
   word of another request with the same ID, and a key word that arrives in
   the cycle of its request's handshake is dropped.

@@ -124,6 +124,10 @@ Secret constant-time timing (finding 5)            key_ct           zero, not in
 Debug permission with secret jobs (finding 7)      key_debug        every slot secret, halt then a secret job
 Stale key word on a reissued ID                    key_stale        timeout and abort, word in the packet's last cycle
 Halt against secret dispatch                       key_halt_race    halt offset swept over doorbell to key request
+Stale word waiting across the freed ID             key_stale_wait   timeout and abort, word presented with ready low
+Stale word held back by key_in_ready_o             key_stale_held   timeout and abort, word in the packet's last cycle
+Halt performed at the secret dispatch cycle        key_halt_cycle   others halted, others free, refused halt
+Abort beside a stalled key result stream           key_abort_held   one packet held, both result slots of a core held
 Zeroization after secret jobs                      zeroize          DONE, zero operand, not invertible, key error, aborted
                                                                     staged and in the core, beside a halted public job
 Interrupt coalescing by count and timeout          irq              count 0 and 1, timeout 0, count first, timer first,
@@ -250,7 +254,7 @@ that sees the new state, so the port-level check above remains the exact one.
   consecutive fetches must give each context ``n_c`` fetches with
   ``|n_c - N*w_c/sum(w)| < w_c``.
 
-Three tests check orderings of the interface specification at the ports:
+Seven tests check orderings of the interface specification at the ports:
 
 - In ``key_stale`` the key manager model puts a word with the ID of an ended
   request on the stream in the cycle that the request's result packet ends,
@@ -266,6 +270,48 @@ Three tests check orderings of the interface specification at the ports:
   With two or more cores, a secret job is then submitted while only core 0
   is halted. If another core takes it, a second halt of core 0 must be
   answered OKAY and DBG_STATUS of core 0 must still be answered.
+- In ``key_stale_wait`` and ``key_stale_held`` a request of context 1 ends
+  by KEY_TIMEOUT or by an abort, and the key manager model holds the final
+  word of its result packet. A served secret job and a public job of
+  context 0 are then staged on core 0, with the other cores halted and the
+  key words timed to meet the public operand beats. In nine other key tests
+  with one core we saw ``key_in_ready_o`` low only next to a reset, and in
+  these two only after key words met such beats. In a cycle with the ready low
+  the model presents a word with the ended ID and lets the final result word
+  go, in the same cycle in ``key_stale_held`` and one or more cycles later,
+  with the word still waiting, in ``key_stale_wait``. The word must be
+  dropped and counted in KEY_DROPPED, no request may appear with its ID
+  while it waits or in the cycle after, and the served jobs that follow
+  must return their own results under the reused IDs. Each test fails if no
+  round frees the ID under a waiting word. With seed 1 this happens in 5 of
+  24 rounds of ``key_stale_wait`` and 10 of 24 of ``key_stale_held``, with
+  one core and with two.
+- In ``key_halt_cycle`` the halt of core 0 is written at 27 consecutive
+  cycle offsets from the doorbell of a secret job, so that it is performed
+  before, in and after the cycle of the job's dispatch. The key words come
+  200 cycles after the request. With the other cores halted, a halt
+  answered OKAY must hold and the job must send no request until it is
+  cleared. With the other cores free, the job must go to another core,
+  DBG_STATUS of core 0 must be answered and exactly one other core must
+  refuse a DBG_CTRL write. After a refused halt, DBG_STATUS and DBG_CTRL
+  reads of core 0 must be refused while the job is staged, and no halt bit
+  may remain. With seed 1 the last halt taken with the other cores halted
+  was performed 4 cycles before the key request and the first refused one
+  3 cycles before.
+- In ``key_abort_held`` the model holds the key result stream after the
+  first word of a packet of context 1. Context 0 runs public jobs beside a
+  secret job that waits for its words, context 2 runs public jobs, and
+  context 0 is aborted. The abort must end within the bound while the
+  stream is held, the records of context 2 must be posted before it is
+  released, and the held job's record must follow its own packet. In a
+  second part the other cores are halted while context 1 posts two secret
+  jobs, so both result slots of core 0 wait on the held stream. A public job
+  of context 0 is staged on that core 600 cycles before context 0 is
+  aborted, long enough for its reduction to end. It may end ABORTED or with
+  its real result (it ended ABORTED with one core and with two), and the
+  abort must again end within the bound while the stream is held. ``S`` is
+  0 in both aborts, because no packet of context 0 can start while another
+  one is held.
 - In ``irq_race`` the completion bit of context 0 is set and enabled, and
   the memory holds the write response of the next record of that context.
   It releases the response at an offset of -20 to +3 cycles from the edge
