@@ -306,8 +306,8 @@ Seven tests check orderings of the interface specification at the ports:
   released, and the held job's record must follow its own packet. In a
   second part the other cores are halted while context 1 posts two secret
   jobs, so both result slots of core 0 wait on the held stream. A public job
-  of context 0 is staged on that core 600 cycles before context 0 is
-  aborted, long enough for its reduction to end. It may end ABORTED or with
+  of context 0 is staged on that core at least 600 cycles before context 0
+  is aborted, long enough for its reduction to end. It may end ABORTED or with
   its real result (it ended ABORTED with one core and with two), and the
   abort must again end within the bound while the stream is held. ``S`` is
   0 in both aborts, because no packet of context 0 can start while another

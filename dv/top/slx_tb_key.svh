@@ -283,7 +283,8 @@ class slx_tb_key;
     req_held  = 0;
     out_held  = 0;
     stale_id  = -1;
-    last_word_id = -1;
+
+    last_word_id  = -1;
     in_word_edges = 0;
     stale_ids.delete();
   endfunction
@@ -503,8 +504,8 @@ class slx_tb_key;
         dropped++;
         slx_tb_cover_note(COVER_KEY_DROP, in_word.last, in_word.error, open_count());
       end
-      in_driven = 0;
-      in_owner  = null;
+      in_driven     = 0;
+      in_owner      = null;
       in_word_edges = 0;
     end
     if (vif.out_fire_q) take_result(vif.out_q);

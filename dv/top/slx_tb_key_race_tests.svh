@@ -190,8 +190,8 @@ class slx_tb_key_race_tests extends slx_tb_abort_tests;
           if (resp == RESP_SLVERR) refusing++;
         end
         if (refusing != 1)
-          slx_tb_error($sformatf("halt %s %0d: %0d other cores refuse debug beside one secret job", part, offset,
-                                 refusing));
+          slx_tb_error($sformatf(
+                       "halt %s %0d: %0d other cores refuse debug beside one secret job", part, offset, refusing));
         lite.write(REG_DBG_CTRL, 32'h1, resp);
         if (resp != RESP_OKAY)
           slx_tb_error($sformatf("halt %s %0d: second halt of core 0 answered %0d", part, offset, resp));
@@ -201,12 +201,12 @@ class slx_tb_key_race_tests extends slx_tb_abort_tests;
       wait_request(plan, 2000);
       lite.read(REG_DBG_STATUS, value, resp);
       if (resp != RESP_SLVERR)
-        slx_tb_error($sformatf("halt %s %0d: DBG_STATUS of core 0 answered %0d after a refused halt", part, offset,
-                               resp));
+        slx_tb_error($sformatf("halt %s %0d: DBG_STATUS of core 0 answered %0d after a refused halt", part, offset, resp
+                     ));
       lite.read(REG_DBG_CTRL, value, resp);
       if (resp != RESP_SLVERR)
-        slx_tb_error($sformatf("halt %s %0d: DBG_CTRL read of core 0 answered %0d after a refused halt", part, offset,
-                               resp));
+        slx_tb_error($sformatf(
+                     "halt %s %0d: DBG_CTRL read of core 0 answered %0d after a refused halt", part, offset, resp));
     end
 
     // a refused halt left no halt bit, and a write waits until core 0 is clear again
@@ -215,7 +215,8 @@ class slx_tb_key_race_tests extends slx_tb_abort_tests;
     cycles(100);
     lite.read(REG_DBG_CTRL, value, resp);
     if (resp != RESP_OKAY || value[0])
-      slx_tb_error($sformatf("halt %s %0d: DBG_CTRL of core 0 reads %h (%0d) after the job", part, offset, value, resp));
+      slx_tb_error($sformatf("halt %s %0d: DBG_CTRL of core 0 reads %h (%0d) after the job", part, offset, value, resp
+                   ));
   endtask
 
   task halt_sweep(string part, bit others_free, int unsigned span);
@@ -321,8 +322,8 @@ class slx_tb_key_race_tests extends slx_tb_abort_tests;
     if (others_must_finish && !recorded(others))
       slx_tb_error($sformatf("%s: public records of ctx 2 waited for the held stream", part));
     foreach (held[i])
-    if (held[i].job.record_cycle != 0)
-      slx_tb_error($sformatf("%s: record posted before its own result packet", held[i].job.describe()));
+      if (held[i].job.record_cycle != 0)
+        slx_tb_error($sformatf("%s: record posted before its own result packet", held[i].job.describe()));
     released = slx_tb_cycle;
     key.out_hold = 0;
     if (!ended) abort_wait(400000, ended);
@@ -330,13 +331,13 @@ class slx_tb_key_race_tests extends slx_tb_abort_tests;
     wait_quiet();
     cycles(20);
     foreach (held[i])
-    if (held[i].request != null && held[i].job.record_cycle <= held[i].request.last_out)
-      slx_tb_error($sformatf(
-                   "%s: record at %0d, its result packet ended at %0d",
-                   held[i].job.describe(),
-                   held[i].job.record_cycle,
-                   held[i].request.last_out
-                   ));
+      if (held[i].request != null && held[i].job.record_cycle <= held[i].request.last_out)
+        slx_tb_error($sformatf(
+                     "%s: record at %0d, its result packet ended at %0d",
+                     held[i].job.describe(),
+                     held[i].job.record_cycle,
+                     held[i].request.last_out
+                     ));
     slx_tb_note($sformatf(
                 "%s: abort ended at +%0d, stream released at +%0d with %0d of %0d ctx 2 records out",
                 part,
@@ -361,7 +362,7 @@ class slx_tb_key_race_tests extends slx_tb_abort_tests;
     key.set_latency(5, 20);
     key.set_stalls(10);
     key.out_stall = 0;
-    ctl.debug_en = 1'b1;
+    ctl.debug_en  = 1'b1;
     wait_ready();
     for (int unsigned c = 0; c < 3; c++) env.setup(c);
 
