@@ -126,7 +126,7 @@ test-top:
 	@JOBS=$(JOBS) scripts/top_tests.sh
 
 # PROOFS AND MUTANTS
-FORMAL_PROOFS := shift zero algebra bezout bezout_w12 bezout_w16 termination ct order_cpl order_ring order_abort order_pdr
+FORMAL_PROOFS := shift zero algebra bezout bezout_w12 bezout_w16 termination ctl_upset ct order_cpl order_ring order_abort order_pdr
 
 formal: results-clear
 	@$(RUN) formal_ring_step $(PYTHON) formal/ring_step.py
@@ -134,7 +134,7 @@ formal: results-clear
 	@scripts/summary.sh
 
 # Proofs that finish within three minutes on two cores, run by make ci.
-FORMAL_CI_PROOFS := shift zero algebra order_cpl order_ring
+FORMAL_CI_PROOFS := shift zero algebra ctl_upset order_cpl order_ring
 
 formal-ci: results-clear formal-quick summary
 
