@@ -7,7 +7,9 @@
 # inverse and result port) are cut points that pass, as they do without an
 # upset. The zero flags of slx_red are cut points constrained only by the
 # termination proof's result (zero seen by the check after the run), and the
-# CPA's sign and unit flags are free in each copy. The debug request is tied
+# CPA's sign and unit flags are free in each copy. The upset flags of slx_ctl
+# are cut and held clear, which ctl_upset proves for every input sequence, so
+# no trace is lost. The debug request is tied
 # idle. That is what the core sees while debug is not permitted, because
 # slx_regs refuses debug writes then and clears a halt or step one cycle
 # after the permission drops.
@@ -32,7 +34,7 @@ valid: read_slang -D FORMAL -D SLX_NO_ASSERT -I . slx_pkg.sv slx_core_pkg.sv slx
 errors: read_slang -D FORMAL -D SLX_NO_ASSERT -D SLX_FV_CT_ERRORS -I . slx_pkg.sv slx_core_pkg.sv slx_csa.sv slx_red_bezout.sv slx_bound_check.sv slx_red.sv slx_ctl.sv slx_fifo.sv slx_cpa_lane.sv slx_cpa.sv slx_chk.sv slx_dbg.sv slx_seq_decode.sv slx_seq.sv slx_core.sv slx_fv_ct.sv --top slx_fv_ct -G W=8
 prep -top slx_fv_ct
 flatten
-cutpoint w:*u_chk.ok_q w:*u_chk.inverse_ok_q w:*u_chk.port_ok_q w:*u_red.zero_q w:*u_core.cpa_sign_a w:*u_core.cpa_sign_b w:*u_core.cpa_unit
+cutpoint w:*u_chk.ok_q w:*u_chk.inverse_ok_q w:*u_chk.port_ok_q w:*u_red.zero_q w:*u_core.cpa_sign_a w:*u_core.cpa_sign_b w:*u_core.cpa_unit w:*u_ctl.upset_q
 opt_clean
 async2sync
 

@@ -137,6 +137,10 @@ module slx_fv_ct
     // check after the run, as the termination proof gives.
     assume (!post_check[0] || (zero_now[0] && gen_copy[0].u_core.u_seq.zero1_q));
     assume (!post_check[1] || (zero_now[1] && gen_copy[1].u_core.u_seq.zero1_q));
+    // The upset flags of slx_ctl are cut and held clear, as ctl_upset proves
+    // them for any input. Left in, they cost the solver the one-hot op and
+    // the delta parity of every update in both copies.
+    assume (!gen_copy[0].u_core.u_ctl.upset_q && !gen_copy[1].u_core.u_ctl.upset_q);
   end
 
   // PROPERTIES
