@@ -1,5 +1,8 @@
 # Unbounded attempts at the order_cpl and order_ring properties with abc pdr,
-# on the same harnesses and partner rules.
+# on the same harnesses and partner rules. The ring task keeps the read DMA
+# of order_ring, so it asserts the abort bound of 43 cycles that task read2
+# of order_abort proves. The bound is set in both files and must be changed
+# in both.
 [tasks]
 cpl
 ring
@@ -14,7 +17,7 @@ abc pdr
 [script]
 cpl: read_slang -D FORMAL -D SLX_FV_POST_CYCLES=4 -I . slx_pkg.sv slx_axi_pkg.sv slx_cpl_pkg.sv slx_fifo.sv slx_ram_1r1w.sv slx_rr_pick.sv slx_cpl_reorder.sv slx_fv_order_cpl_props.sv slx_fv_order_cpl_bind.sv slx_fv_order_cpl.sv --top slx_fv_order_cpl
 cpl: prep -top slx_fv_order_cpl
-ring: read_slang -D FORMAL -D SLX_FV_ABORT_CYCLES=37 -I . slx_pkg.sv slx_axi_pkg.sv slx_fifo.sv slx_rr_onehot.sv slx_ring_check.sv slx_ring_fetched.sv slx_ring.sv slx_fv_order_ring_props.sv slx_fv_order_ring_bind.sv slx_fv_order_ring.sv --top slx_fv_order_ring
+ring: read_slang -D FORMAL -D SLX_FV_ABORT_CYCLES=43 -I . slx_pkg.sv slx_axi_pkg.sv slx_fifo.sv slx_rr_onehot.sv slx_ring_check.sv slx_ring_fetched.sv slx_ring.sv slx_fv_order_ring_props.sv slx_fv_order_ring_bind.sv slx_fv_order_ring.sv --top slx_fv_order_ring
 ring: prep -top slx_fv_order_ring
 async2sync
 
