@@ -52,7 +52,7 @@ Proofs not closed
 test plan. It is not part of ``make ci``, because the constant-time proof
 takes up to 85 minutes per task and the wide Bezout run proofs 40 minutes
 each. ``make formal-ci`` runs the ring step and the shift, zero-detect,
-algebra and bounded ordering proofs in ``make ci``.
+algebra, ``ctl_upset`` and bounded ordering proofs in ``make ci``.
 
 - No proof asserts the Bezout identities on every cycle directly. They are
   closed by the chain of links in the test plan, at W = 8 for the links that
@@ -68,12 +68,15 @@ algebra and bounded ordering proofs in ``make ci``.
   only at W = 8, takes the arithmetic flags from the other proofs, and does
   not cover secret jobs or a result slot or handshake that is not ready.
 - ``check:formal_ct``: the constant-time proof has not been rerun to
-  completion on the final RTL. Both tasks passed depth 104 on the RTL
-  before the token check moved to ``slx_cpl`` and before the load word
-  check and the zero-flag clear. On the final RTL ``scripts/formal.sh ct``
-  ran both tasks beside layout jobs and had no failure up to step 59 of 104
-  in either task when it was stopped for time, after 2 hours 55 minutes
-  (about 2 hours of CPU each).
+  completion on the final RTL. Both tasks passed depth 104 on older RTL. On
+  the final RTL ``scripts/formal.sh ct`` ran both tasks beside layout jobs
+  and had no failure up to step 59 of 104 in either task when it was
+  stopped for time, after 2 hours 55 minutes (about 2 hours of CPU each).
+  The upset checks of ``slx_ctl`` made it slow. The proof now cuts their
+  flags and holds them clear, as ``ctl_upset`` proves, and with the cut
+  bmc3 reached step 79 of the valid task and step 76 of the errors task in
+  under 15 minutes each. Neither task has been run to depth 104 with the
+  cut.
 - The ordering proofs cover ``slx_cpl_reorder`` and ``slx_ring`` apart, not
   ``slx_ring`` and the whole ``slx_cpl`` together. The result slots, the
   write path and the notice that ``slx_cpl`` returns to the ring are free
@@ -86,9 +89,12 @@ algebra and bounded ordering proofs in ``make ci``.
   26, because the induction step may start with all 16 beats due at once.
 - ``check:formal_order_pdr``: both tasks time out undecided (the cpl task
   after 30 minutes with 3 of 13 assertions proved, the ring task after 45
-  minutes with 27 of 56). Its ring task still asserts the older abort bound
-  of 37 cycles, which leaves out two aborted entries of the other context
-  taking the error output ahead of the last entry and is likely too short.
+  minutes with 27 of 56). Those runs asserted an older abort bound of 37
+  cycles, which was too short. The ring task now asserts the 43-cycle bound
+  that ``read2`` of ``order_abort`` proves on the same harness. With that
+  bound it has only been run for 4 minutes, on one core, to check that it
+  starts, and it proved 27 of its 56 assertions there, none of them
+  AbortEnds, PopInOrder or PopReserved.
 - The abort bound ``C + k*L + S`` of the interface specification is worked
   out by reading ``slx_ring``, ``slx_stage``, ``slx_cpl`` and ``slx_dma``.
   It is loose by design and is not proved. The abort tests end far inside

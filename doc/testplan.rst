@@ -753,6 +753,9 @@ bezout_w16                  run8 at W = 16                                smtbmc
                                                                           1-induction
 termination case0 to case7  a or b is zero within N_ct(8) = 14 updates,   abc bmc3        20           2 to 5 min    PASS
                             with no hold before it (W = 8)                                             per case
+ctl_upset                   The op register stays one-hot, delta keeps    smtbmc yices,   unbounded    1 s           PASS
+                            its parity and the upset flag of ``slx_ctl``  1-induction
+                            stays clear, for any input (W = 8)
 ct valid, errors            Two cores in constant-time mode on different  abc bmc3        104          60 min        see below
                             operands take, finish and release in the                                   (valid),
                             same cycles, and the first result comes by                                 85 min
@@ -813,6 +816,9 @@ The constant-time proof leaves the arithmetic to the proofs above:
   by the post check. The termination proof gives this for declared width 8
   only, and the exhaustive W = 8 vector runs give it for narrower widths.
 - The CPA sign and unit flags are free in each copy.
+- The upset flags of ``slx_ctl`` are cut and held clear. ``ctl_upset``
+  proves that they stay clear from reset for any input of ``slx_ctl``, so
+  the cut removes no trace of the harness.
 - Both copies share the opcode, the declared width and the stage latency,
   and differ in operands, common power, swap and, in the errors task, operand
   status. Jobs are not secret, and the result slot and result handshake are
@@ -826,9 +832,53 @@ trace of the valid task as well. On the RTL with the debug unit both tasks
 were run to depth 104 and passed. The valid task ran alone on a core of its
 own, on the RTL of commit 5907d07, in 3,586 s (3,389 s of CPU), with
 ``sby -f ct.sby valid`` under a hard limit of 150 minutes. On the final
-RTL, with the token check in ``slx_cpl``, the load word check and the
-zero-flag clear, both tasks had no failure up to step 59 when the run was
-stopped after 2 hours 55 minutes beside layout jobs.
+RTL, before the upset flags were cut, both tasks had no failure up to step
+59 when the run was stopped after 2 hours 55 minutes beside layout jobs.
+
+That run was slow because of the upset checks that ``slx_ctl`` gained after
+commit 5907d07 (the one-hot op register and the delta parity). The
+sequencer reads the flag at the post check, so to show that both copies
+leave it in the same cycle the solver had to prove the flag clear through
+every update of both runs. The token check, the load word check and the
+zero-flag clear add no flop and 16 AIG nodes. The prepared models of the
+valid task compare as follows (yosys ``stat`` after the script of
+``ct.sby``, and ABC after ``fold`` and ``strash``):
+
+==========================  =====  ======  =====  =========
+RTL and harness             Cells  Inputs  Flops  AIG nodes
+==========================  =====  ======  =====  =========
+Commit 5907d07              5,082  4,849   4,538  93,352
+Final RTL, flags kept       6,074  4,853   4,542  94,564
+Final RTL, flags cut        5,100  4,851   4,538  93,372
+==========================  =====  ======  =====  =========
+
+We timed the first steps of each set-up on one core, beside layout jobs,
+and stopped every run by hand or by a limit. The table gives the solver
+time in seconds at the end of each step, for the valid task unless stated.
+
+===================================  ====  ====  ====  ====  ====  ==============
+Set-up                               40    45    46    48    60    Last step done
+===================================  ====  ====  ====  ====  ====  ==============
+abc bmc3, commit 5907d07             32    74    85    112         59 in 269 s
+abc bmc3, commit 301545b             21    67    105   149         49 in 158 s
+abc bmc3, flags kept                 40    84    160   244         49 in 255 s
+abc bmc3 -g (Glucose), flags kept    57    142   215               46 in 215 s
+abc bmc3 -c (CaDiCaL), flags kept    201                           44 in 273 s
+abc scorr then bmc3, flags kept      30    59    89    129         49 in 140 s
+smtbmc yices, flags kept             63    157   180   265         48 in 265 s
+smtbmc bitwuzla, flags kept                                        35 in 283 s
+abc bmc3, flags cut                  39    71    79    100   278   79 in 877 s
+abc bmc3, flags cut, errors task     25    59    69    83    210   76 in 582 s
+===================================  ====  ====  ====  ====  ====  ==============
+
+With the flags cut, bmc3 keeps the step times of commit 5907d07. With the
+flags kept, no engine or option avoids the jump at step 46. Glucose,
+CaDiCaL, yices and bitwuzla are slower than the default bmc3 from step 40
+on, and ``scorr`` removes 238 flops in 40 s (not counted in the table) but
+still shows the jump. Removing the load word check alone did not help
+either (step 46 at 147 s). ``abc pdr`` on the model with the flags kept
+proved no assertion in 300 s, and each one timed out in
+frames 27 to 39 of every pass. The cut has not yet been run to depth 104.
 
 Ordering proofs
 ---------------
@@ -951,12 +1001,18 @@ order_abort      smtbmc yices      29, 45  PASS in 734 s and 1,328 s       ``for
 order_pdr        abc pdr           none    TIMEOUT, see known issues       ``formal``
 ===============  ================  ======  ==============================  ===============
 
+``order_pdr`` runs ``abc pdr`` on the ``order_cpl`` harness (task ``cpl``)
+and on the ``order_ring`` harness (task ``ring``) with every property of
+each. The ring task keeps the read DMA of ``order_ring`` and asserts
+AbortEnds with the bound of ``read2``, 43 cycles. The bound is set on the
+command line of both files, so a change must be made in both.
+
 Times are wall-clock for ``make formal-ci`` on one core of the build
 machine, and for the two ``order_abort`` tasks (k-induction) with the base
 case and induction step of each on two cores. ``credit4`` fails
 StoredReadInTurn at step 8 on a copy of ``slx_cpl_reorder`` whose bypass
 ignores ready stored entries. ``make ci`` runs ``make formal-ci``, which also holds the ring
-step and the shift, zero-detect and algebra proofs. As a check of the harness, a copy of ``slx_cpl_reorder`` that never
+step, ``ctl_upset`` and the shift, zero-detect and algebra proofs. As a check of the harness, a copy of ``slx_cpl_reorder`` that never
 clears a present bit after its read fails ``order_cpl`` at step 11.
 
 Mutants
