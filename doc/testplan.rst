@@ -879,6 +879,9 @@ still shows the jump. Removing the load word check alone did not help
 either (step 46 at 147 s). ``abc pdr`` on the model with the flags kept
 proved no assertion in 300 s, and each one timed out in
 frames 27 to 39 of every pass. The cut has not yet been run to depth 104.
+As a check of the harness with the cut, a copy of ``slx_seq`` whose post
+check also fails when the bit length of a0 is odd fails SameRelease at
+step 42 after 44 s.
 
 Ordering proofs
 ---------------
