@@ -127,7 +127,9 @@ dropped as a word for an ID that is not open, so the key manager must not
 present a word before it has accepted the request. A word stays on the
 stream, with its ID, data, ``last`` and ``error`` unchanged, until it is
 accepted. The engine accepts one operand word per cycle and sends one result
-word per cycle.
+word per cycle. ``key_in_ready_o`` can be low in any cycle, for example while
+the staging slot that a word is for writes an operand beat from memory, so
+the key manager must not rely on when it is high.
 
 - An ID is taken from the free IDs when the request is issued, and it
   returns to them when the request's result packet has been sent. A request
@@ -925,11 +927,13 @@ masked, leaves ``irq_o`` as it is.
   which raises the event if the count has already reached the new value. A
   record whose B handshake is in cycle ``w`` or earlier is compared with the
   old value, and one in cycle ``w + 1`` or later with the new value.
-- A COAL_TIMEOUT write accepted in cycle ``w`` applies to a timer that is
-  already running. Its event then changes ``irq_o`` in the later of cycles
+- A COAL_TIMEOUT write of a nonzero value accepted in cycle ``w`` applies to
+  a timer that is already running. Its event then changes ``irq_o`` in the later of cycles
   ``t + C + 3`` (with the new ``C``) and ``w + 4``. The timer keeps counting
   while COAL_TIMEOUT is 0, modulo 2^16, so after ``k`` wraps ``t`` stands for
-  ``t + k*2^16``, the start of the lap in which the write is accepted.
+  ``t + k*2^16``, the start of the lap in which the write is accepted. A
+  write of 0 stops the timeout event, and the count alone raises the event
+  until a nonzero value is written.
 
 An IRQ_STATUS write clears its bits in cycle ``t + 2`` of the table, the
 cycle after it is performed. An event that sets a bit in that cycle or later

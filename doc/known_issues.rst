@@ -153,6 +153,8 @@ Weaknesses
 - ``make test`` runs the one-core W = 64 list from two seeds of the random
   initial state and every other build from one. Seed 3 of that list was run
   by hand and passed.
+- ``irq_timeout`` never writes COAL_TIMEOUT to 0 while a timer runs, and
+  never lengthens the timeout in the cycle in which the old one passes.
 - In ``key_stale_wait`` and ``key_stale_held`` the stale word stays on the
   stream for only a cycle or two after its ID is freed, and no secret job is
   waiting for an ID meanwhile. The rule that keeps the ID out of use is
