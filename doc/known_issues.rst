@@ -50,7 +50,7 @@ Proofs not closed
 
 ``make formal`` runs the z3 ring step and the proof files listed in the
 test plan. It is not part of ``make ci``, because the constant-time proof
-takes up to 85 minutes per task and the wide Bezout run proofs 40 minutes
+takes up to 37 minutes per task and the wide Bezout run proofs 40 minutes
 each. ``make formal-ci`` runs the ring step and the shift, zero-detect,
 algebra, ``ctl_upset`` and bounded ordering proofs in ``make ci``.
 
@@ -67,16 +67,6 @@ algebra, ``ctl_upset`` and bounded ordering proofs in ``make ci``.
   final RTL in 1,682 s. The constant-time proof is bounded at depth 104 and
   only at W = 8, takes the arithmetic flags from the other proofs, and does
   not cover secret jobs or a result slot or handshake that is not ready.
-- ``check:formal_ct``: the constant-time proof has not been rerun to
-  completion on the final RTL. Both tasks passed depth 104 on older RTL. On
-  the final RTL ``scripts/formal.sh ct`` ran both tasks beside layout jobs
-  and had no failure up to step 59 of 104 in either task when it was
-  stopped for time, after 2 hours 55 minutes (about 2 hours of CPU each).
-  The upset checks of ``slx_ctl`` made it slow. The proof now cuts their
-  flags and holds them clear, as ``ctl_upset`` proves, and with the cut
-  bmc3 reached step 79 of the valid task and step 76 of the errors task in
-  under 15 minutes each. Neither task has been run to depth 104 with the
-  cut.
 - The ordering proofs cover ``slx_cpl_reorder`` and ``slx_ring`` apart, not
   ``slx_ring`` and the whole ``slx_cpl`` together. The result slots, the
   write path and the notice that ``slx_cpl`` returns to the ring are free

@@ -844,9 +844,9 @@ termination case0 to case7  a or b is zero within N_ct(8) = 14 updates,   abc bm
 ctl_upset                   The op register stays one-hot, delta keeps    smtbmc yices,   unbounded    1 s           PASS
                             its parity and the upset flag of ``slx_ctl``  1-induction
                             stays clear, for any input (W = 8)
-ct valid, errors            Two cores in constant-time mode on different  abc bmc3        104          60 min        see below
+ct valid, errors            Two cores in constant-time mode on different  abc bmc3        104          37 min        PASS
                             operands take, finish and release in the                                   (valid),
-                            same cycles, and the first result comes by                                 85 min
+                            same cycles, and the first result comes by                                 30 min
                             step 102 (W = 8)                                                           (errors)
 ==========================  ============================================  ==============  ===========  ============  =========
 
@@ -966,7 +966,12 @@ on, and ``scorr`` removes 238 flops in 40 s (not counted in the table) but
 still shows the jump. Removing the load word check alone did not help
 either (step 46 at 147 s). ``abc pdr`` on the model with the flags kept
 proved no assertion in 300 s, and each one timed out in
-frames 27 to 39 of every pass. The cut has not yet been run to depth 104.
+frames 27 to 39 of every pass.
+
+With the cut, ``scripts/formal.sh ct`` passed both tasks at depth 104 on
+the final RTL. The two tasks ran side by side beside layout jobs, the valid
+task in 2,190 s and the errors task in 1,780 s of wall time, with 3,701 s of
+CPU and 0.78 GB in all.
 As a check of the harness with the cut, a copy of ``slx_seq`` whose post
 check also fails when the bit length of a0 is odd fails SameRelease at
 step 42 after 44 s.

@@ -98,7 +98,7 @@ the standard classes are compiled once per run.
 | `make mutants` | The mutant table run against its tests, part of `make ci` |
 | `make mutant-proofs` | SymbiYosys miters of surviving mutants against the RTL, one check per row, part of `make ci` |
 | `make coverage` | The unit, core and top-level tests of `make test` built with coverage, then the line, branch and cover point check that `make ci` also runs |
-| `make formal` | The z3 ring step and every SymbiYosys proof at W = 8 to 16, up to 85 minutes per proof, with the abort proof `order_abort` (about 35 minutes) and the unbounded ordering and abort attempts of `order_pdr` (30 minutes) run only here (not part of `make ci`) |
+| `make formal` | The z3 ring step and every SymbiYosys proof at W = 8 to 16, up to 45 minutes per proof (the constant-time proof about 37), with the abort proof `order_abort` (about 35 minutes) and the unbounded ordering and abort attempts of `order_pdr` (30 minutes) run only here (not part of `make ci`) |
 | `make formal-ci` | The proofs that finish in minutes (shift, zero, algebra, the z3 ring step, ctl_upset, order_cpl at depth 13, order_ring at depth 16), part of `make ci` |
 | `make perf` | Target figures on the core harness and the sustained top-level load |
 | `make faults` | Single-bit upset campaign at W = 64 and 1,024 |
@@ -175,7 +175,7 @@ unless its row says otherwise.
 | Abort ends within a bound, same harness | proved, depth stated | PASS, unbounded by k-induction (`order_abort`): 43 cycles with the harness read DMA (depth 45, 1,328 s) and 27 cycles with a one-cycle read DMA (depth 29, 734 s), which fails when set to 26 | `make formal` |
 | Abort of a context at the top level, counted from the accepted CTX_CTRL.abort write, with other contexts' jobs running, fetched ahead, halted, stalled on the key port or flooding the completion path | within C + k*L + S of the interface specification | 35 aborts of `abort_blocked`, `abort_key` and `abort_halted` took at most 52 cycles against bounds of 8,776 to 48,014 cycles. `abort_flood` (records of the aborting context stored while every other context floods the completion path with the W channel stalled 95% of the time) took 904 to 7,553 cycles against 26,796 to 318,536, with 41 to 212 write bursts ahead of its last record against write terms of 146 to 638, and at most one record of every other context between two of its records. Every build of the top list with two or more contexts, one seed each | `make ci` (`make test`) |
 | Termination within the constant-time bound, W = 8 | proved, depth stated | PASS, bounded at depth 20 (1,682 s) | `make formal` |
-| Constant-time cycle count independent of the data, W = 8 | proved | not met on the final RTL: no failure up to step 59 of 104 in either task when the run was stopped after 2 hours 55 minutes. With the upset flags of `slx_ctl` cut and held clear, as `ctl_upset` proves, the valid and errors tasks reached steps 79 and 76 in under 15 minutes each, and have not been run to depth 104. Both tasks passed depth 104 on older RTL | `make formal` |
+| Constant-time cycle count independent of the data, W = 8 | proved | PASS, bounded at depth 104 on the final RTL, both tasks (valid 2,190 s, errors 1,780 s, side by side), with the upset flags of `slx_ctl` cut and held clear as the unbounded `ctl_upset` proof gives | `make formal` |
 | Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.8% of lines (1,454 of 1,472), 97.3% of branches (1,121 of 1,152) | `make ci` (`make coverage`) |
 | Covergroup bins of the unit, core and top-level testbenches and RTL cover properties | every bin hit or excluded | 493 of 493, 2 excluded with their reasons | `make ci` (`make coverage`) |
 
