@@ -30,21 +30,35 @@ Path(target).write_text(text)
 PY
 }
 
+# A row in a submodule is proved through its parent. The parent's copy
+# takes the module name with _mutant and instantiates the mutated submodule.
+enclose() {
+  local parent=$1 module=$2 target=$3 name
+  name=$(basename "$parent" .sv)
+  sed -e "s/^module $name /module ${name}_mutant /" -e "s/^\( *\)$module #(/\1${module}_mutant #(/" \
+    "$parent" >"$target/${name}_mutant.sv"
+  [ "$(grep -cE "^module ${name}_mutant |^ *${module}_mutant #\(" "$target/${name}_mutant.sv")" = 2 ] ||
+    { echo "$parent has no single instance of $module"; return 1; }
+}
+
 for id in "$@"; do
+  parent=
   case $id in
     m01 | m06) module=slx_ctl proof=ctl_miter ;;
+    m04) module=slx_cpl_writer proof=cpl_miter parent=rtl/top/slx_cpl.sv ;;
     m22) module=slx_chk proof=chk_miter ;;
     *) echo "FAIL $id has no proof"; failed=$((failed + 1)); continue ;;
   esac
   start=$(date +%s)
-  if ! mutate "$id" "$module" "$out/$id.src/${module}_mutant.sv"; then
+  if ! mutate "$id" "$module" "$out/$id.src/${module}_mutant.sv" ||
+    { [ -n "$parent" ] && ! enclose "$parent" "$module" "$out/$id.src"; }; then
     failed=$((failed + 1))
     continue
   fi
 
   # Each row gets its own copy of the proof file, so rows can run at once.
   # The copy sits as deep as formal/mutants, so the RTL paths still hold.
-  sed -e "s#^slx_fv_#../../formal/mutants/slx_fv_#" -e "s#^\(slx_[a-z]*_mutant\.sv\)\$#$id.src/\1#" \
+  sed -e "s#^slx_fv_#../../formal/mutants/slx_fv_#" -e "s#^\(slx_[a-z_]*_mutant\.sv\)\$#$id.src/\1#" \
     "formal/mutants/$proof.sby" >"$out/$id.sby"
   limit=$(awk '$1 == "timeout" {print $2; exit}' "$out/$id.sby")
   guard=()
