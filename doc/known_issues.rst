@@ -137,7 +137,6 @@ context and slot. What the campaign does not reach:
 Weaknesses
 ----------
 
-- m04 of the mutant table is waived on reasoning alone, with no proof.
 - The mutant proofs stop at a wall-clock timeout of 900 s. A machine that
   leaves the m22 proof less than a twenty-fifth of a core can reach it.
 - The job parity turns every upset of the held job token into FAULT, also in

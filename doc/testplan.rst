@@ -1123,39 +1123,42 @@ m08 (``slx_regs``) and m16 (``slx_stage``) left it this way, because the halt
 bit is now kept per core and the staging read enables are built per slot.
 
 A row that no check kills passes only with an equivalence proof in the
-proof column or a reason in the waiver column:
-
-- m04 (``slx_cpl``) is the one waiver, on reasoning that the table gives.
-- m01, m06 and m22 are proved equivalent to the RTL. ``make ci`` runs each
-  proof as a check of its own (``mutant_proof_m01`` and so on, from
-  ``make mutant-proofs``) before ``make mutants``, and a survivor with a
-  proof passes only when its proof passed in the same run. ``make mutants``
-  alone runs the proof of such a row itself. A change to ``slx_ctl`` or
-  ``slx_chk`` that breaks an equivalence therefore fails both the proof
-  check and the row.
+proof column or a reason in the waiver column. No row is waived at present.
+The survivors m01, m04, m06 and m22 are proved equivalent to the RTL.
+``make ci`` runs each proof as a check of its own (``mutant_proof_m01`` and
+so on, from ``make mutant-proofs``) before ``make mutants``, and a survivor
+with a proof passes only when its proof passed in the same run. ``make
+mutants`` alone runs the proof of such a row itself. A change to
+``slx_ctl``, ``slx_cpl`` or ``slx_chk`` that breaks an equivalence therefore
+fails both the proof check and the row.
 
 Each proof is a miter of the unit against its mutated copy, with the two
 driven by the same free inputs and every output compared in every cycle.
 Both copies are reset in the first cycle, and ``slx_chk`` is also cleared,
 as the core does after every reset. Invariants that tie the
 registers of the two copies together are proved along with the outputs, so
-both proofs are unbounded.
+every proof is unbounded. The m04 line is in ``slx_cpl_writer``, whose slot
+outputs to the result slots differ between the copies while their release
+and read enables are low. Its miter therefore compares two copies of
+``slx_cpl``, and ``scripts/mutant_proofs.sh`` builds the second one around
+the mutated writer.
 
 ====  =========  =====  ======================================  ============
 Row   Unit       W      Engine                                  Time
 ====  =========  =====  ======================================  ============
 m01   slx_ctl    8      smtbmc yices, induction                 11 s
+m04   slx_cpl    64     smtbmc bitwuzla, induction              16 s
 m06   slx_ctl    8      smtbmc yices, induction                 12 s
 m22   slx_chk    64     abc ``lcorr``, ``scorr`` then ``pdr``   127 to 167 s
 ====  =========  =====  ======================================  ============
 
 Times are wall-clock on one core of the shared build machine, for ``make
-mutant-proofs`` (m01 and m06) and ``taskset -c 0 scripts/mutant_proofs.sh
-m22``. In the ``slx_ctl`` miter, a set zero-seen flag always comes with a
-hold in flight and the lagged zero flag set, which force the hold without
-it. In the ``slx_chk`` miter, every register without a reset starts at zero
-so that ``lcorr`` and ``scorr`` can merge the registers the two copies
-share. This is safe because the first-cycle clear overwrites them before
+mutant-proofs`` (m01 and m06), ``scripts/mutant_proofs.sh m04`` and
+``taskset -c 0 scripts/mutant_proofs.sh m22``. In the ``slx_ctl`` miter, a
+set zero-seen flag always comes with a hold in flight and the lagged zero
+flag set, which force the hold without it. In the ``slx_chk`` miter, every
+register without a reset starts at zero so that ``lcorr`` and ``scorr`` can
+merge the registers the two copies share. This is safe because the first-cycle clear overwrites them before
 they reach an output. The resolver registers are tied only in the states
 that read them. After the first cycle a reset or clear reaches both copies
 only while four more free inputs are all set. Every input sequence is still
@@ -1164,13 +1167,27 @@ every other cycle. Together with ``lcorr`` this cut the proof from 118 s to
 37 s of CPU. W = 64 is the smallest build width, and ``slx_chk`` is the same
 at every W up to 126.
 
+The ``slx_cpl`` miter is built with one core and two contexts. Its
+invariants hold every register of the two copies equal, except the slot
+field of a record in the issue register, the job FIFO and the pending beat
+register of the writer. They also keep every core number at zero, because a
+core number past the build's reads undefined bits, which the prover could
+set apart in the two copies. Registers and memories without a reset start
+at zero, as in the ``slx_chk`` miter, and the memories are mapped to
+registers first so that their words start at zero too. The induction closes
+in one step with bitwuzla. The same induction with yices had not finished
+after ten minutes.
+
 As a check of the harness, faults that change the results were run through
 the same miters. A zero-seen flag that is also set on READ_AB breaks
 the ``slx_ctl`` invariants in the induction step, a delta register reset to all
 ones fails the ``slx_ctl`` base case, and a ``k_shift`` of two instead of one
 fails the ``slx_chk`` miter. On the current miter, that fault and a field 0
 that is never expected fail after 113 s and 64 s of CPU (``sby`` on copies
-of the m22 proof file).
+of the m22 proof file). A writer that gives a result job the other slot
+(line 237 of ``slx_cpl_writer`` with the slot inverted) breaks the
+``slx_cpl`` invariants in the induction step, and a BMC of that miter
+without its invariants finds ``res_slot_ready_o`` apart at step 13.
 
 The runner keeps each row to the work that its check needs:
 
