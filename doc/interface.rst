@@ -551,9 +551,9 @@ Descriptor
 
 A descriptor is 64 bytes, little-endian, at ``SQ_BASE + 64*(index mod S)``.
 
-=====  =====  ===========  ==================================================
+=====  =====  ===========  ====================================================
 Bytes  Bits   Field        Meaning
-=====  =====  ===========  ==================================================
+=====  =====  ===========  ====================================================
 0..3   3:0    opcode       1 XGCD, 2 INV
 0..3   4      ct           1 constant-time mode, 0 fast mode
 0..3   5      secret       Operands from and results to the key port
@@ -570,7 +570,7 @@ Bytes  Bits   Field        Meaning
 40..47        res_addr     Address of the result area
 48..51        res_len      Bytes available at res_addr
 52..63        reserved     Must be zero
-=====  =====  ===========  ==================================================
+=====  =====  ===========  ====================================================
 
 Operands are unsigned, little-endian, ``slx_operand_bytes(w) =
 16*ceil(w/128)`` bytes each, and every bit at position ``w`` or above must be
