@@ -551,26 +551,26 @@ Descriptor
 
 A descriptor is 64 bytes, little-endian, at ``SQ_BASE + 64*(index mod S)``.
 
-=====  =====  ===========  ====================================================
-Bytes  Bits   Field        Meaning
-=====  =====  ===========  ====================================================
-0..3   3:0    opcode       1 XGCD, 2 INV
-0..3   4      ct           1 constant-time mode, 0 fast mode
-0..3   5      secret       Operands from and results to the key port
-0..3   6      irq          Raise the completion interrupt for this job at once
-0..3   15:7   reserved     Must be zero
-0..3   27:16  width        Declared width w in bits, 64 to W
-0..3   31:28  reserved     Must be zero
-4..7          key_handle   Key manager handle, secret jobs only
-8..15         tag          Returned in the record
-16..23        a_addr       Address of A (the operand to invert for INV)
-24..27        a_len        Bytes available at a_addr
-28..31        b_len        Bytes available at b_addr
-32..39        b_addr       Address of B (the modulus for INV)
-40..47        res_addr     Address of the result area
-48..51        res_len      Bytes available at res_addr
-52..63        reserved     Must be zero
-=====  =====  ===========  ====================================================
+======  =====  ===========  ====================================================
+Bytes   Bits   Field        Meaning
+======  =====  ===========  ====================================================
+0..3    3:0    opcode       1 XGCD, 2 INV
+0..3    4      ct           1 constant-time mode, 0 fast mode
+0..3    5      secret       Operands from and results to the key port
+0..3    6      irq          Raise the completion interrupt for this job at once
+0..3    15:7   reserved     Must be zero
+0..3    27:16  width        Declared width w in bits, 64 to W
+0..3    31:28  reserved     Must be zero
+4..7           key_handle   Key manager handle, secret jobs only
+8..15          tag          Returned in the record
+16..23         a_addr       Address of A (the operand to invert for INV)
+24..27         a_len        Bytes available at a_addr
+28..31         b_len        Bytes available at b_addr
+32..39         b_addr       Address of B (the modulus for INV)
+40..47         res_addr     Address of the result area
+48..51         res_len      Bytes available at res_addr
+52..63         reserved     Must be zero
+======  =====  ===========  ====================================================
 
 Operands are unsigned, little-endian, ``slx_operand_bytes(w) =
 16*ceil(w/128)`` bytes each, and every bit at position ``w`` or above must be
@@ -601,18 +601,18 @@ Completion record
 
 A record is 16 bytes at ``CQ_BASE + 16*(slot mod Sc)``, written as one beat.
 
-=====  =====  ==========  ====================================================
-Bytes  Bits   Field       Meaning
-=====  =====  ==========  ====================================================
-0..7          tag         From the descriptor, zero for DESC_ERROR
-8..9          index       Submission ring index of the descriptor
-10            status      Status code
-11     0      rerun       The job was rerun after a checker mismatch
-11     1      secret      The job was secret
-11     7      phase       Bit log2(Sc) of the completion slot index
-12..15        iterations  Iteration count T, zero for secret jobs and for jobs
-                          that did not run
-=====  =====  ==========  ====================================================
+======  =====  ==========  ====================================================
+Bytes   Bits   Field       Meaning
+======  =====  ==========  ====================================================
+0..7           tag         From the descriptor, zero for DESC_ERROR
+8..9           index       Submission ring index of the descriptor
+10             status      Status code
+11      0      rerun       The job was rerun after a checker mismatch
+11      1      secret      The job was secret
+11      7      phase       Bit log2(Sc) of the completion slot index
+12..15         iterations  Iteration count T, zero for secret jobs and for jobs
+                           that did not run
+======  =====  ==========  ====================================================
 
 Records of one context are written in the order of their descriptors. Result
 data of different jobs may be written in any order. Every write response of a
@@ -652,28 +652,28 @@ over ZERO_OPERAND.
 Outcome of each bad input
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=============================  ==================  ======================================
-Input                          Status              Memory effect
-=============================  ==================  ======================================
-Zero operand, fast             ZERO_OPERAND        Operands read, no result written
-Zero operand, constant-time    ZERO_OPERAND        Result area written with zeros
-Bits above w                   RANGE_ERROR         As zero operand
-Both operands even             DONE                Power of two stripped and restored
-INV, g not 1                   NOT_INVERTIBLE      Field holds g
-Width above W or below 64      BAD_WIDTH           Descriptor read only
-Unknown opcode                 BAD_OPCODE          Descriptor read only
-Misaligned, zero, short buffer BAD_BUFFER          Descriptor read only
-Descriptor read error          DESC_ERROR          Record only, index from the ring
-Operand read error, any beat   READ_ERROR          Rest of the read drained, no result
-Result write error             WRITE_ERROR         Result area contents undefined
-Record write error             none                Context enters ERROR, error interrupt,
-                                                   CQ_TAIL still moves past the slot
-Bad doorbell or CQ head        none                SLVERR, context enters ERROR
-Abort                          ABORTED             See below
-Checker mismatch twice         FAULT               No result written
-Job token upset at handoff     FAULT               No result written, see below
-Key stream error or timeout    KEY_ERROR           No result written
-=============================  ==================  ======================================
+===============================  ==================  ======================================
+Input                            Status              Memory effect
+===============================  ==================  ======================================
+Zero operand, fast               ZERO_OPERAND        Operands read, no result written
+Zero operand, constant-time      ZERO_OPERAND        Result area written with zeros
+Bits above w                     RANGE_ERROR         As zero operand
+Both operands even               DONE                Power of two stripped and restored
+INV, g not 1                     NOT_INVERTIBLE      Field holds g
+Width above W or below 64        BAD_WIDTH           Descriptor read only
+Unknown opcode                   BAD_OPCODE          Descriptor read only
+Misaligned, zero, short buffer   BAD_BUFFER          Descriptor read only
+Descriptor read error            DESC_ERROR          Record only, index from the ring
+Operand read error, any beat     READ_ERROR          Rest of the read drained, no result
+Result write error               WRITE_ERROR         Result area contents undefined
+Record write error               none                Context enters ERROR, error interrupt,
+                                                     CQ_TAIL still moves past the slot
+Bad doorbell or CQ head          none                SLVERR, context enters ERROR
+Abort                            ABORTED             See below
+Checker mismatch twice           FAULT               No result written
+Job token upset at handoff       FAULT               No result written, see below
+Key stream error or timeout      KEY_ERROR           No result written
+===============================  ==================  ======================================
 
 A secret job's record never carries a status derived from its operand
 values, and its iteration count is zero. ZERO_OPERAND, RANGE_ERROR and
