@@ -9,8 +9,8 @@
 # estimate did not show. A pin uncertainty replaces the clock's own, so it is
 # set to the sum, and it is removed after each repair so that the written
 # constraints and the signoff figures keep the SDC as it is.
-set slx_macro_clock_pins {*/wclk */rclk}
-set slx_macro_hold_uncertainty 80
+set ::slx_macro_clock_pins {*/wclk */rclk}
+set ::slx_macro_hold_uncertainty 80
 
 if {[info procs slx_repair_timing] == ""} {
   rename repair_timing slx_repair_timing
