@@ -9,39 +9,32 @@ the run. Every unit and feature of the requirements is built.
 Release status
 --------------
 
-Release 1.0 is not declared, because ``make pnr`` does not pass every unit.
-Nothing else that is listed here is known to corrupt a result or hang the
-engine.
+Release 1.0 is not declared, because ``slx_cpl`` misses hold at BC by
+0.5 ps and four units have not been laid out on the final flow
+configuration (see below). Nothing else that is listed here
+is known to corrupt a result or hang the engine.
 
 Layout
 ------
 
-The units below have no clean layout on the final RTL. ``slx_chk`` has
-had three attempts and ``slx_cpl`` two, and their best figures are given.
-
-- ``check:pnr_slx_chk`` (W = 64): detailed routing has not finished. On the
-  current RTL of ``slx_chk`` (29,708 cells), the best run reached +19.7 ps
-  setup at WC and +6.0 ps hold at BC after global routing. Its first pass
-  of detailed routing left 7,268 violations on three threads and the run
-  was stopped for time. The other run was killed by the kernel at 7.6 GB
-  beside two other layout runs. A third run with the six AO and OA cell
-  families left out (29,866 cells) reached +1.4 ps setup at WC and +6.7 ps
-  hold at BC after global routing, and was stopped at the start of
-  detailed routing to leave the memory to ``slx_cpl``. The best figure is
-  that of the second run.
-- ``check:pnr_slx_cpl`` (W = 128): detailed routing has not finished. On
-  the final RTL, with the six cell families left out (43,531 cells, 52,034
-  instances after global routing), the setup slack at WC after global
-  routing was +12.8 ps and the hold slack at BC +5.0 ps. The first pass of
-  detailed routing left 9,211 violations on four threads, and the run was
-  stopped in the first repair pass at 17.3 GB, because the machine had no
-  memory left beside the ``make ci`` run. The one earlier run, on an older
-  split RTL, failed setup at WC after clock tree synthesis by 234.5 ps on an
-  input-to-output path that the RTL has since removed.
-- The layouts of ``slx_key``, ``slx_dma``, ``slx_dbg``, ``slx_ring``,
-  ``slx_stage`` and ``slx_cpa`` were made before the six AO
-  and OA cell families were left out of synthesis. Their figures are for
-  the same RTL with the full cell set, and they have not been repeated.
+- The layouts of ``slx_dma``, ``slx_ring``, ``slx_stage`` and ``slx_cpa``
+  were made before the six AO and OA cell families were left out of
+  synthesis. Their figures are for the same RTL with the full cell set, and
+  they have not been repeated with the committed ``syn/config.mk``, so
+  ``make pnr`` is not shown to reproduce them. Each run needs the machine
+  to itself for up to an hour and a half.
+- ``check:pnr_slx_cpl`` (W = 128): two runs on the final RTL and flow
+  configuration finished with every net routed and no router violation,
+  and missed hold at BC. The first (52,034 instances after global routing)
+  ended at -19.9 ps on a data pin of a reorder RAM macro, whose clock pin
+  gained about 25 ps on its routed leaf net. Hold at the macro clock pins
+  is now repaired against 30 ps more uncertainty. The second run, with that
+  repair, ended at -0.5 ps on an input path from ``res_wr_data_i`` to the
+  result slot storage, repaired to the 5 ps margin at global routing
+  (setup +72.7 ps at WC, hold +25.3 ps at WC, 141,265 instances). That is
+  the best figure. ``syn/config.mk`` now repairs ``slx_cpl`` to a 10 ps
+  margin, as for ``slx_cpa``, ``slx_ctl`` and ``slx_regs``, and that
+  setting has not been run.
 - ``slx_core`` is laid out unit by unit at W = 64. The paths between its
   units are timed only by ``make synth``.
 

@@ -902,8 +902,15 @@ The unit constraints differ from a chip boundary in four ways:
   in ``syn/constraint.sdc``. Every other port keeps 20 ps.
 - The unit reset has a minimum input delay of 100 ps, a clock-to-q and four
   buffers of the top-level reset tree.
-- Hold is repaired to a margin of 5 ps (10 ps in ``slx_cpa``, ``slx_ctl``
-  and ``slx_regs``), and hold repair may add buffers up to 60% of the instances.
+- Hold is repaired to a margin of 5 ps (10 ps in ``slx_cpa``, ``slx_ctl``,
+  ``slx_regs`` and ``slx_cpl``), and hold repair may add buffers up to 60%
+  of the instances.
+- At the clock pins of the register-file macros hold is repaired against
+  80 ps of clock uncertainty instead of 50 ps. In ``slx_cpl`` the routed
+  leaf net to these pins added about 25 ps of clock delay that the
+  global-route estimate did not show. The pin uncertainty is removed after
+  each repair (``syn/repair.tcl``), so the signoff figures use the SDC as
+  it is.
 
 Hold repair puts a buffer on nearly every enabled flop, because the path
 from its own Q through the enable mux back to D has only +2 to +4 ps of hold

@@ -51,11 +51,12 @@ the canonical inverse, followed by an in-order completion record.
   each way. The core, the staging slot and the result slot are cleared after
   every secret job in a fixed number of cycles.
 
-This is not a release. Every feature is built and every target of the
-requirements is met apart from two. `slx_chk` and `slx_cpl` have not
-finished detailed routing, and the constant-time proof has not been rerun
-to completion on the final RTL. `doc/known_issues.rst` lists
-everything that is missing or failing.
+This is not a release. Every feature is built, and every target of the
+requirements is met apart from three. The layouts of `slx_dma`, `slx_ring`,
+`slx_stage` and `slx_cpa` have not been repeated on the final flow
+configuration, `slx_cpl` misses hold at BC by 0.5 ps, and the run proof of
+the Bezout identities at W = 12 and 16 is undecided. `doc/known_issues.rst` lists everything that is
+missing or failing.
 
 ## Layout
 
@@ -164,7 +165,7 @@ unless its row says otherwise.
 | `slx_ctl` control path at W = 1,024 timed alone | slack at least 0 at 1,739 ps | +373.7 ps, from the bit lengths at 30% input delay | `make synth` |
 | Worst setup slack, `slx_top` W = 128 one core (252,257 cells), slow corner, before placement | at least 0 | +144.0 ps, no failing endpoint | `make synth` |
 | Worst setup slack, `slx_core` W = 128 with the Bezout variables as black boxes (65,912 cells), slow corner, before placement | at least 0 | +112.6 ps, no failing endpoint | `make synth` |
-| Layout, every unit at its `make pnr` size: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | not met. Clean: `slx_key`, `slx_dma`, `slx_dbg`, `slx_ring`, `slx_stage` and `slx_cpa` (before the cell change), and `slx_ctl`, `slx_red`, `slx_seq` and `slx_regs` (final RTL, +27.9, +321.1, +212.7 and +26.2 ps setup at WC, +7.0, +3.5, +1.0 and +4.6 ps hold at BC). `slx_chk` and `slx_cpl` have not finished detailed routing (+19.7 and +12.8 ps setup at WC after global routing) (see the known issues) | `make pnr` |
+| Layout, every unit at its `make pnr` size: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | not met. Clean on the final RTL and flow configuration: `slx_key`, `slx_dbg`, `slx_ctl`, `slx_red`, `slx_seq`, `slx_regs` and `slx_chk` (setup at WC +38.2, +439.4, +27.9, +321.1, +212.7, +26.2, +32.2 ps, hold at BC +2.2, +0.5, +7.0, +3.5, +1.0, +4.6 and +3.1 ps). `slx_cpl` routes with no violation in both finished runs but misses hold at BC, at best by 0.5 ps (+72.7 ps setup at WC). `slx_dma`, `slx_ring`, `slx_stage` and `slx_cpa` are clean only with the full cell set, before the six AO and OA families were left out (see the known issues) | `make pnr` |
 | Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` (`scripts/gate.sh`) |
 | Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 100.00% (603 of 603), and 182 of 182 named points | `make faults` |
 | Same at W = 64 | at least 99% | 100.00% (283 of 283), and 176 of 176 named points | `make faults` |
