@@ -81,11 +81,9 @@ Yosys with read_slang, Python 3.11 and GNU make, and it uses ccache where it
 is installed. `.ci/run` installs ccache if it is missing.
 
 `make ci` must finish within 60 minutes on two cores. `.ci/run` on a
-clean clone of the final RTL and tests with an empty HOME, pinned to two cores of an
-8-core machine whose other six cores ran layout and proof jobs
-(`taskset -c 0,1`, so `JOBS` is 2), passed 350 checks and failed none in 30
-minutes (1,790 s). A run of the tree before the last mutant row was moved
-took 1,873 s and failed only `mutants`, on the stale line of row m11.
+clean clone of the final RTL and tests with an empty HOME, pinned to two
+cores of an otherwise idle 8-core machine (`taskset -c 0,1`, so `JOBS` is
+2), passed 419 checks and failed none in 38 minutes (2,267 s).
 `JOBS` defaults to the number of cores that `nproc` reports. Every check
 writes its elapsed seconds to `build/times.txt`. The Verilator C++ builds go
 through ccache with the cache in `build/ccache`, so the runtime library and
