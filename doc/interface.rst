@@ -132,9 +132,25 @@ the staging slot that a word is for writes an operand beat from memory, so
 the key manager must not rely on when it is high.
 
 - An ID is taken from the free IDs when the request is issued, and it
-  returns to them when the request's result packet has been sent. A request
-  never appears on ``key_req`` with an ID that was on ``key_in_id_i``, with
+  returns to them at the handshake of the last word of the request's result
+  packet. A request can carry it again from the second cycle after that
+  handshake. The ID of a withdrawn request returns, without a packet, when
+  its job's result has passed the engine's packet path. A request never
+  appears on ``key_req`` with an ID that was on ``key_in_id_i``, with
   ``key_in_valid_i`` high, in the cycle before.
+- A request whose words all arrive without ``error`` and with ``last`` on
+  the final word only is served. Accepted words wait in a two-word buffer,
+  which passes them on in order, at most one per cycle and at the earliest
+  in the cycle after their handshake. It holds its oldest word in every
+  cycle in which the staging unit of that word's core takes an operand beat
+  from memory. A served request ends in the cycle in which its final word
+  leaves this buffer, before its result packet. From then on it no longer
+  times out, and every further word with its ID is dropped as given under
+  Errors, timeout and abort. Its ID stays in use until its packet has been
+  sent.
+- The end of a served request is not seen at the ports. The key manager
+  learns of it from the result packet, as for every request, and the job's
+  record is posted after the packet unless the job's context is aborting.
 - Every request that the key manager accepted gets exactly one result packet
   with its ID. A packet is sent when the job's result leaves its result
   slot. An ABORTED job takes no slot, and its packet is sent after the job
@@ -166,12 +182,18 @@ Errors, timeout and abort
 
 - A request ends with KEY_ERROR when one of its words has ``error`` set, when
   ``last`` is set on a word before the final one, when the final word lacks
-  ``last``, or when ``KEY_TIMEOUT`` cycles pass after ``key_req_valid_o``
-  rose without its final word having arrived. Only the job that owns the ID
-  is affected.
+  ``last``, or when it times out. Only the job that owns the ID is affected.
+- A request times out in cycle ``r + KEY_TIMEOUT``, where ``r`` is the first
+  cycle with ``key_req_valid_o`` high, unless its final word has left the
+  word buffer by cycle ``r + KEY_TIMEOUT - 1``. The final word and any other
+  word of the request still in the buffer are then dropped and counted. A
+  final word accepted in the last cycles before the timeout can therefore
+  still end the request with KEY_ERROR.
 - An abort of the owning context ends an open request at once, and the job
   ends as ABORTED within the abort bound whether or not the key manager
-  answers.
+  answers. An abort that comes after a served request has ended does not
+  change the request. The job then ends as ABORTED when it has not yet
+  taken a result slot, and sends a status-only packet.
 - An abort never cuts a result packet. A packet that has started on
   ``key_out`` is sent whole, however long the key manager holds
   ``key_out_ready_i`` low.
@@ -188,7 +210,9 @@ Errors, timeout and abort
 - A request that has ended is closed. Words that arrive later with its ID
   are accepted and dropped, as is every word whose ID belongs to no open
   request. Each dropped word increments KEY_DROPPED (offset 0x024, RO,
-  wraps at 2^32).
+  wraps at 2^32). For a served request this covers a word presented after
+  the final one, before or after its packet has started, so such a word
+  never reaches the job.
 - The key manager learns that a request has ended from its result packet.
   From the cycle after the final word of that packet is accepted, it must
   present no new word for the request. A word that it presented in that
@@ -198,9 +222,10 @@ Errors, timeout and abort
   with the same ID.
 - A request that ends by abort or timeout while ``key_req_valid_o`` is still
   high and not yet accepted is withdrawn: ``key_req_valid_o`` falls without
-  ``key_req_ready_i``. A withdrawn request was never sent and gets no result
-  packet. This is the only case in which a valid output of the engine falls
-  before its ready.
+  ``key_req_ready_i``. After a timeout it is low in cycle
+  ``r + KEY_TIMEOUT + 1``. A withdrawn request was never sent and gets no
+  result packet. This is the only case in which a valid output of the
+  engine falls before its ready.
 - KEY_ERROR and ABORTED jobs do not run. A constant-time guarantee is stated
   only for jobs that see neither.
 
