@@ -197,16 +197,18 @@ Errors, timeout and abort
 - An abort never cuts a result packet. A packet that has started on
   ``key_out`` is sent whole, however long the key manager holds
   ``key_out_ready_i`` low.
-- A record of an aborting context never waits for a packet of another
-  context. While the result stream is stalled, result writes and the
-  records of public jobs and of aborting contexts go on. The packet of an
-  ABORTED job, and the packet of any secret job whose context is aborting,
-  may go out after the job's record. Such a packet is still sent exactly
-  once, and its ID is not issued again until it has been sent. The record
-  of any other secret job waits for its own packet, which can wait behind
-  another context's packet. For this rule the state is taken one cycle
-  late, so a context counts as aborting from its second cycle in ABORTING
-  through the first cycle after it.
+- A record of an aborting context waits for no result packet, neither one
+  of another context nor one of its own. The packet of an ABORTED job, and
+  the packet of any secret job whose context is aborting, may go out after
+  the job's record and after the context has left ABORTING. An abort
+  therefore ends within the abort bound however long ``key_out_ready_i``
+  stays low, also while its own ABORTED packets wait behind a held packet.
+  Each such packet is still sent exactly once, and its ID is not issued
+  again until it has been sent. The record of any other secret job waits
+  for its own packet, which can wait behind another context's packet. For
+  this rule the state is taken one cycle late, so a context counts as
+  aborting from its second cycle in ABORTING through the first cycle after
+  it.
 - A request that has ended is closed. Words that arrive later with its ID
   are accepted and dropped, as is every word whose ID belongs to no open
   request. Each dropped word increments KEY_DROPPED (offset 0x024, RO,
@@ -228,6 +230,35 @@ Errors, timeout and abort
   engine falls before its ready.
 - KEY_ERROR and ABORTED jobs do not run. A constant-time guarantee is stated
   only for jobs that see neither.
+
+Result slots
+^^^^^^^^^^^^
+
+Each core hands its results to the completion unit through two result
+slots. A result other than ABORTED takes a slot before the core writes its
+first word. It frees the slot when its data has been read out for the
+result write, when its record is posted without a write, or when its packet
+has been sent and the slot cleared. The slots are seen at the ports as
+follows.
+
+- At most two results of one core wait to be drained. While both slots of
+  a core are taken, the core holds its next result (DBG_STATUS state SLOT)
+  and takes no further job from staging. Its staging slots can still fill.
+- When both slots of a core can drain, the older goes first. A slot that
+  has to wait does not hold up the other, so the results of one core can be
+  written or sent in another order than the core finished them. Records
+  still follow the submission order of their context.
+- One packet is sent at a time. While a packet is held on ``key_out``,
+  every other secret result waits in its slot. The status-only packets of
+  ABORTED jobs and of jobs cancelled in staging take no slot and wait
+  inside the engine.
+- A core whose two slots both hold secret results therefore cannot hand
+  over its next result while a packet is held on ``key_out``. The core and
+  the jobs staged on it wait, public jobs of other contexts included, until
+  the key manager takes words again. A job of an aborting context is not
+  held, because it ends as ABORTED. Public results already in a slot are
+  still written, and their records are posted. With every core stopped
+  this way and its staging slots full, no job is dispatched.
 
 Secret records
 ^^^^^^^^^^^^^^
@@ -897,9 +928,12 @@ Where requests meet on one address or resource the outcome is:
   wins, as given under Interrupts.
 - A key request ID issued again against a word of the ended request with
   that ID: the word is dropped, as given under Errors, timeout and abort.
-- A record of an aborting context against a result packet of another
-  context stalled on ``key_out``: the record is posted without waiting, as
-  given under Errors, timeout and abort.
+- A record of an aborting context against a result packet stalled on
+  ``key_out``, of its own context or of another: the record is posted
+  without waiting, as given under Errors, timeout and abort.
+- A job of any context against secret results that fill both result slots
+  of its core while ``key_out`` is stalled: the job waits, as given under
+  Result slots.
 
 Interrupts
 ----------
