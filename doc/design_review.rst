@@ -172,11 +172,11 @@ list carries it.
      - A secret result packet of the aborting context is stalled on the key
        result stream, and the abort bound has no term for the key manager.
      - medium
-     - An abort never cuts a started packet. The stall enters the bound as
-       its own term ``S``, counted only while a packet of the aborting
-       context is open, and a record of that context never waits behind
-       another context's stalled packet. A job that waits in its core for a
-       result slot, which such packets can fill, ends as ABORTED.
+     - An abort never cuts a started packet, and a record of an aborting
+       context waits for no packet. An ABORTED result takes no result slot,
+       and a secret slot of an aborting context posts its record ahead of
+       its packet, so the bound needs no key term. A job that waits in its
+       core for a result slot, which such packets can fill, ends as ABORTED.
      - Top test ``abort_key`` and the core abort runs with the result
        slot held closed (``core_*_abort``).
    * - 17

@@ -814,7 +814,8 @@ Writing CTX_CTRL.abort moves an ACTIVE or ERROR context to ABORTING.
   are never read again. CTX_CTRL.abort reads 1 until then, and doorbells
   written meanwhile are refused without a state change.
 - An abort never cuts a result packet of the context that has started on
-  the key result stream.
+  the key result stream, and it waits for no packet of the context, as
+  given under Errors, timeout and abort.
 
 Abort bound
 ~~~~~~~~~~~
@@ -827,7 +828,7 @@ cycle in which its first W beat was presented. Cycles with AR, AW or W ready
 low count inside ``L``. A test takes ``L`` as the largest such latency seen
 in the run.
 
-The context leaves ABORTING at most ``C + k*L + S`` cycles after the cycle in
+The context leaves ABORTING at most ``C + k*L`` cycles after the cycle in
 which the abort write is accepted (the later of its AW and W handshakes).
 A register read accepted after that returns state ACTIVE and abort 0.
 
@@ -841,14 +842,10 @@ BR     ``ceil(3*Bf/16) + 1``                                Bursts of the larges
 k      ``16 + 8*NC + 16*BR + (2*NC + 4 + J*NX)*(BR + 1)``   Bursts that can be answered before
                                                             the last record of the context
 C      ``200 + Z_core + 3*NC*(NC + 1)*(9*Bf + 2) + 16*k``   Cycles inside the engine
-S      Measured                                             Cycles with ``key_out_ready_i`` low
-                                                            while a result packet of the
-                                                            context is open
 =====  ===================================================  ==================================
 
-``NC`` is NUM_CORES, ``NX`` is NUM_CTX and ``J`` is CreditJobs. A packet is
-open from the cycle its first word is presented until its last word is
-accepted. The terms are counted as follows.
+``NC`` is NUM_CORES, ``NX`` is NUM_CTX and ``J`` is CreditJobs. The terms
+are counted as follows.
 
 - Reads. The last descriptor read of the context can wait behind 8 bursts in
   flight, 4 bursts of queued requests, and for each of the four fetch slots
@@ -873,9 +870,10 @@ accepted. The terms are counted as follows.
   own steps between bursts, and 200 cycles for the register write, the core
   stop and the pipelines of the ring, the stages and the completion unit.
 
-Nothing else of another context enters the bound. A job of another context
-that waits for a core, a core halted by debug and a result packet of another
-context stalled on the key result stream do not delay the abort. The bound
+Nothing else of another context enters the bound, and no behaviour of the
+key manager enters it. A job of another context that waits for a core, a core
+halted by debug and a result packet stalled on the key result stream, of
+the context or of another, do not delay the abort. The bound
 at the builds of the top-level test list, with ``Z_core`` included, is:
 
 ====  ==  ==  ==  ===  =====

@@ -78,7 +78,7 @@ algebra, ``ctl_upset`` and bounded ordering proofs in ``make ci``.
   bound it has only been run for 4 minutes, on one core, to check that it
   starts, and it proved 27 of its 56 assertions there, none of them
   AbortEnds, PopInOrder or PopReserved.
-- The abort bound ``C + k*L + S`` of the interface specification is worked
+- The abort bound ``C + k*L`` of the interface specification is worked
   out by reading ``slx_ring``, ``slx_stage``, ``slx_cpl`` and ``slx_dma``.
   It is loose by design and is not proved. The abort tests end far inside
   it (at most a few thousand cycles against bounds of 8,552 to 318,536), so
@@ -89,6 +89,14 @@ algebra, ``ctl_upset`` and bounded ordering proofs in ``make ci``.
   register read, are checked only at the ports by the abort tests. ``S`` is
   taken from the key manager model, which knows the context of each packet
   from its own plans, because the key result stream carries only the ID.
+- The abort bound of the interface specification has no key term, because
+  an aborting context waits for no result packet. The abort tests and
+  AbortEnds still add ``S``, the cycles with ``key_out_ready_i`` low while a
+  packet of the aborting context is open, so they are looser than the
+  specification by ``S``, and no check fails when an abort waits for its own
+  packet. In ``abort_key`` at W = 64 with one core (seed 1) the abort ended
+  45 cycles after its write while its own packet was held until 309 cycles
+  after it, and ``S`` added 46 cycles to its bound.
 - ``abort_flood`` reports how often an in-order record meets a ready stored
   record at the last post FIFO place, but cannot force it, because the
   meeting depends on timing that the top level does not control. The

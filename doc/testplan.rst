@@ -165,14 +165,15 @@ The abort tests measure each abort from the edge at which the CTX_CTRL.abort
 write has both AW and W accepted. The testbench then reads CTX_STATUS back to
 back, and the abort ends at the first read that no longer returns ABORTING.
 That read must return ACTIVE, and CTX_CTRL.abort must read 0. The bound
-``C + k*L + S`` is computed from the terms of the interface specification for
+``C + k*L`` is computed from the terms of the interface specification for
 the build. The memory model records ``L`` as the longest burst latency of the
-run, counted as the specification counts it, and the key manager model
+run, counted as the specification counts it. The key manager model also
 counts ``S`` as the edges with ``key_out_ready_i`` low while a result packet
-of the aborting context is open. The bound is checked at the end of the run,
-when ``L`` is final, and it fails when a read accepted after the bound still
-returned ABORTING. Each abort prints a line ``SLX_ABORT`` with its length and
-bound.
+of the aborting context is open, and the checks add ``S`` to the bound,
+which makes them looser than the specification (see known issues). The
+bound is checked at the end of the run, when ``L`` is final, and it fails
+when a read accepted after the bound still returned ABORTING. Each abort
+prints a line ``SLX_ABORT`` with its length and bound.
 
 The same bound holds in every top-level test through the AbortEnds property
 of the ring. ``slx_tb_pkg`` holds the one definition of ``C`` and ``k`` for a
@@ -1084,7 +1085,7 @@ lower bound. The step starts from any state that meets the invariants, so
 the proof covers aborts that start at any cycle after reset. Such a state
 may have all 16 beats due at once, which the one-cycle read DMA does not
 allow from reset, so the longest ``read1`` abort reachable from reset can be
-a cycle shorter. Both bounds are far inside ``C + k*L + S`` of the interface
+a cycle shorter. Both bounds are far inside ``C + k*L`` of the interface
 specification for this configuration, whose C term alone exceeds 1,600
 cycles.
 
