@@ -244,9 +244,10 @@ follows.
 - At most two results of one core wait to be drained. While both slots of
   a core are taken, the core holds its next result (DBG_STATUS state SLOT)
   and takes no further job from staging. Its staging slots can still fill.
-- When both slots of a core can drain, the older goes first. A slot that
-  has to wait does not hold up the other, so the results of one core can be
-  written or sent in another order than the core finished them. Records
+- When both slots of a core wait for the same exit (result write, record
+  without a write or packet), the older goes first. A slot that has to wait
+  does not hold up the other, so the results of one core can be written or
+  sent in another order than the core finished them. Records
   still follow the submission order of their context.
 - One packet is sent at a time. While a packet is held on ``key_out``,
   every other secret result waits in its slot. The status-only packets of
@@ -873,8 +874,8 @@ are counted as follows.
 Nothing else of another context enters the bound, and no behaviour of the
 key manager enters it. A job of another context that waits for a core, a core
 halted by debug and a result packet stalled on the key result stream, of
-the context or of another, do not delay the abort. The bound
-at the builds of the top-level test list, with ``Z_core`` included, is:
+the context or of another, do not delay the abort. The bound at the builds
+of the top-level test list, with ``Z_core`` included, is:
 
 ====  ==  ==  ==  ===  =====
 W     NC  NX  J   k    C
