@@ -157,6 +157,13 @@ Weaknesses
   while the key result stream is stalled a new secret request can wait for a
   free ID. The cycle count of a constant-time secret job is fixed only for a
   key manager of fixed timing.
+- A key manager that holds ``key_out_ready_i`` low stops every core whose
+  two result slots both hold secret results, and the public jobs of other
+  contexts that are staged on such a core wait with it (``key_abort_held``
+  shows 0 of 4 public records of another context posted while the stream
+  was held). The key result stream has no timeout, so a key manager that
+  never takes a word again stops those cores for good. The requirement that
+  no input touches another context is not met for this input.
 - ``reorder`` cannot see which core takes which job, and counts only the
   short results written before the long job's record.
 - ``duplicates`` lists same-shape runs in port lists, instance connections,
