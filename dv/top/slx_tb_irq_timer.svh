@@ -246,6 +246,162 @@
     coal_end();
   endtask
 
+  // COAL_TIMEOUT EDITS AT THE EXPIRY
+  // The specification gives no single cycle for a write accepted in the cycle
+  // in which the old timeout passes, so one rise at either of the two edges is
+  // taken and the note names it.
+  task coal_close_open(string label, longint unsigned old_rise, longint unsigned new_rise);
+    longint unsigned rise = old_rise;
+    longint unsigned last = old_rise > new_rise ? old_rise : new_rise;
+    while (slx_tb_cycle < last + IrqSettle) cycles(1);
+    if (irq_rises.size() == 1 && irq_rises[0] == new_rise) rise = new_rise;
+    slx_tb_note($sformatf("%s: open case, irq_o rose at %s, old value at %0d, new value at %0d", label,
+                          coal_edges(irq_rises), old_rise, new_rise));
+    coal_close(label, rise);
+  endtask
+
+  // One more record must run a timer of the written value.
+  task coal_next_timer(string label, int unsigned written, bit late);
+    longint unsigned first;
+    longint unsigned rise;
+    coal_record(label, first);
+    rise = first + written + IrqRecordDelay;
+    coal_probe_rise({label, ", next timer"}, rise, late);
+    coal_close({label, ", next timer"}, rise);
+  endtask
+
+  // The write is accepted offset edges from the edge on which the timeout of
+  // the first record passes. Before it the timer is running and takes the new
+  // value. After it the event has reported the record, and the new value
+  // belongs to the next timer.
+  task coal_expiry_trial(string name, int unsigned previous, int offset, int unsigned written, bit late);
+    string label = offset == 0 ? name : coal_label(name, late);
+    longint unsigned first;
+    longint unsigned expiry;
+    longint unsigned write_edge;
+    longint unsigned old_rise;
+    longint unsigned new_rise;
+    lite.write_ok(REG_COAL_TIMEOUT, previous);
+    coal_record(label, first);
+
+    expiry = first + previous;
+    write_edge = expiry + longint'(offset);
+    old_rise = expiry + IrqRecordDelay;
+    new_rise = first + written + IrqRecordDelay;
+    if (new_rise < write_edge + CoalTimeoutWriteDelay) new_rise = write_edge + CoalTimeoutWriteDelay;
+    if (offset == 0) begin
+      coal_write_at(write_edge, REG_COAL_TIMEOUT, written);
+      coal_close_open(label, old_rise, new_rise);
+      return;
+    end
+
+    if (offset > 0) new_rise = old_rise;
+    fork
+      coal_write_at(write_edge, REG_COAL_TIMEOUT, written);
+      coal_probe_rise(label, new_rise, late);
+    join
+    coal_close(label, new_rise);
+    if (offset > 0 && written != 0) coal_next_timer(label, written, late);
+  endtask
+
+  task coal_expiry_both(string name, int unsigned previous, int offset, int unsigned written);
+    coal_expiry_trial(name, previous, offset, written, 1'b0);
+    if (offset != 0) coal_expiry_trial(name, previous, offset, written, 1'b1);
+  endtask
+
+  // COAL_TIMEOUT 0 WHILE A TIMER RUNS
+  // A 0 is accepted halt edges after the first record and a nonzero value
+  // resume edges after it. The timer keeps its start through the 0.
+  task coal_zero_trial(string name, int unsigned previous, longint unsigned halt, longint unsigned resume,
+                       int unsigned written, bit late);
+    string label = coal_label(name, late);
+    longint unsigned first;
+    longint unsigned start;
+    longint unsigned rise;
+    lite.write_ok(REG_COAL_TIMEOUT, previous);
+    coal_record(label, first);
+    coal_write_at(first + halt, REG_COAL_TIMEOUT, 0);
+
+    start = first + CoalTimerPeriod * (resume / CoalTimerPeriod);
+    rise = start + written + IrqRecordDelay;
+    if (rise < first + resume + CoalTimeoutWriteDelay) rise = first + resume + CoalTimeoutWriteDelay;
+    fork
+      coal_write_at(first + resume, REG_COAL_TIMEOUT, written);
+      coal_probe_rise(label, rise, late);
+    join
+    coal_close(label, rise);
+  endtask
+
+  task coal_zero_both(string name, int unsigned previous, longint unsigned halt, longint unsigned resume,
+                      int unsigned written);
+    coal_zero_trial(name, previous, halt, resume, written, 1'b0);
+    coal_zero_trial(name, previous, halt, resume, written, 1'b1);
+  endtask
+
+  // A 0 in the cycle of the expiry either comes too late, and the old timeout
+  // reports the record, or stops it until the resumed value passes.
+  task coal_zero_open(string label, int unsigned previous, longint unsigned resume, int unsigned written);
+    longint unsigned first;
+    longint unsigned rise;
+    lite.write_ok(REG_COAL_TIMEOUT, previous);
+    coal_record(label, first);
+    coal_write_at(first + previous, REG_COAL_TIMEOUT, 0);
+    coal_write_at(first + resume, REG_COAL_TIMEOUT, written);
+    rise = first + written + IrqRecordDelay;
+    if (rise < first + resume + CoalTimeoutWriteDelay) rise = first + resume + CoalTimeoutWriteDelay;
+    coal_close_open(label, first + previous + IrqRecordDelay, rise);
+  endtask
+
+  // Under COAL_COUNT 2 the second record must raise the event after the old
+  // timeout has passed.
+  task coal_zero_count(string name, int unsigned previous, longint unsigned halt, bit late);
+    string label = coal_label(name, late);
+    int unsigned from;
+    longint unsigned first;
+    longint unsigned target;
+    lite.write_ok(REG_COAL_COUNT, 2);
+    lite.write_ok(REG_COAL_TIMEOUT, previous);
+    coal_record(label, first);
+    coal_write_at(first + halt, REG_COAL_TIMEOUT, 0);
+
+    coal_hold(label, from);
+    target = slx_tb_cycle + 32;
+    if (target < first + previous + CoalQuiet) target = first + previous + CoalQuiet;
+    fork
+      coal_land(label, from, target);
+      coal_probe_rise(label, target + IrqRecordDelay, late);
+    join
+    coal_close(label, target + IrqRecordDelay);
+    lite.write_ok(REG_COAL_COUNT, 255);
+  endtask
+
+  task test_irq_timeout_edit();
+    coal_start();
+    lite.write_ok(REG_COAL_COUNT, 255);
+
+    // 0 at points of the lap, then a nonzero value
+    coal_zero_both("0 early, resumed ahead", 600, 10, 300, 600);
+    coal_zero_both("0 mid lap, resumed after the old expiry", 600, 300, 900, 700);
+    coal_zero_both("0 one cycle before the expiry", 600, 599, 1200, 1500);
+    coal_zero_trial("0 early, resumed after a wrap", 600, 100, CoalTimerPeriod + 600, 1000, 1'b1);
+    coal_expiry_both("0 one cycle after the expiry", 600, 1, 0);
+    coal_zero_open("0 in the cycle of the expiry", 600, 1200, 1500);
+
+    // count alone under 0
+    coal_zero_count("0, then the count reached", 600, 300, 1'b0);
+    coal_zero_count("0, then the count reached", 600, 300, 1'b1);
+
+    // lengthened and shortened at the expiry
+    coal_expiry_both("lengthened one cycle before the expiry", 600, -1, 900);
+    coal_expiry_both("lengthened in the cycle of the expiry", 600, 0, 900);
+    coal_expiry_both("lengthened one cycle after the expiry", 600, 1, 900);
+    coal_expiry_both("shortened one cycle before the expiry", 600, -1, 200);
+    coal_expiry_both("shortened in the cycle of the expiry", 600, 0, 200);
+    coal_expiry_both("shortened one cycle after the expiry", 600, 1, 200);
+
+    coal_end();
+  endtask
+
   // COAL_COUNT WRITES
   // Primes records under the previous count, writes the new one and adds
   // records until the count reaches it. The last of them has its response placed

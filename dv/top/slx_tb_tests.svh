@@ -55,6 +55,7 @@ class slx_tb_tests;
       "irq": test_irq();
       "irq_race": test_irq_race();
       "irq_timeout": test_irq_timeout();
+      "irq_timeout_edit": test_irq_timeout_edit();
       "irq_count": test_irq_count();
       "irq_wrap": test_irq_wrap();
       "reorder": test_reorder();

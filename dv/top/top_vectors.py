@@ -279,6 +279,7 @@ SETS = {
     "key_withdraw": lambda rng, W: with_plain(rng, W, jobs_at(rng, W, 4, ct=0)),
     "irq_race": lambda rng, W: random_jobs(rng, W, 80, ct=0),
     "irq_timeout": lambda rng, W: short_jobs(rng, W, 24),
+    "irq_timeout_edit": lambda rng, W: short_jobs(rng, W, 48),
     "irq_count": lambda rng, W: short_jobs(rng, W, 96),
     "irq_wrap": lambda rng, W: short_jobs(rng, W, 16),
     "abort_blocked": set_abort_blocked,
