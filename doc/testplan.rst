@@ -85,68 +85,70 @@ to its end so that its coverage data is still written.
 Tests and cover points
 ----------------------
 
-=================================================  ===============  ==========================================================
-Feature or rule                                    Test             Cover point
-=================================================  ===============  ==========================================================
-Job flow from doorbell to record                   smoke            XGCD and INV, fast and constant-time
-Register map, reset values, refused accesses       regs             unmapped, RO, partial strobe, misaligned base, lock
-Corner operands                                    directed         a0 = b0, a0 = 1, all ones, power of two up to 2^(w-1)
-Random jobs over contexts with stalls              random_jobs      4 contexts, mixed ring sizes and weights, 48 jobs
-Zero operands, bits above w, both even             bad_operands     each in both modes and opcodes, RANGE_ERROR over zero
-Descriptor checks and their order                  bad_desc         every field of the table, four precedence pairs
-Operand and descriptor read errors                 read_errors      first, middle and last beat, SLVERR and DECERR
-Result and record write errors                     write_errors     first and last beat, record error enters ERROR
-Record write answered with DECERR                  record_decerr    ERROR, error interrupt, CQ_TAIL past the slot
-Doorbell and completion-head rules                 bad_doorbell     out of range, backwards, past S, full ring, in flight
-Full completion ring stalls only its context       cq_full          Sc = 2 full while another context completes 10 jobs
-Submission ring of two entries                     ring_two         S = 2 over several laps, full ring on one doorbell
-Abort with jobs in the core and staged             abort            one running, one staged, unfetched queue skipped
-Abort of an idle context                           abort_idle       fresh, after jobs and in ERROR, no access, runs again
-Reset in traffic and access right after            reset_traffic    two rounds, write and read in the first cycle after
-Swap of an even b0 undone (review finding 2)       finding2         XGCD(3,4), XGCD(3,8), INV(3 mod 8), random even b0
-Shared storage does not stall others (finding 4)   finding4         long constant-time job and 12 invalid descriptors
-Constant-time cycles and AXI sequence              ct_compare       zero, not invertible, bits above w, power of two
-Sustained load, core occupancy (``make perf``)     sustained        8 contexts x 16 jobs, W = 1,024, two cores
-Debug window permission and halt bit               debug_regs       strap set, halt bit read back, refused under lock
-Secret jobs, operands and records (finding 3)      key_basic        XGCD and INV, both modes, zero, both even, above w,
-                                                                    gcd(k, n) = 3, ignored buffer fields, bad secret opcode
-Framing errors routed by ID (finding 11)           key_framing      missing last, early last, error word, unknown IDs,
-                                                                    three requests open
-Dropped words and KEY_DROPPED                      key_dropped      unknown IDs, words after a fault, late words
-Request timeout (finding 12)                       key_timeout      every slot silent, partial stream, slow but in time,
-                                                                    request never taken and withdrawn
-Abort of secret jobs (finding 12)                  key_abort        waiting on words, one in a core and one staged
-Key request withdrawn by an abort                  key_withdraw     ready held low, no result packet, record ABORTED
-Result packet IDs on one handle (finding 14)       key_result_id    one aborted, both running
-Reset in a secret job (finding 6)                  key_reset_sweep  stream cut, reduction cut, state read after reset
-SLVERR beside a secret job                         key_slverr       last beat of A and of B while the secret job runs
-Secret constant-time timing (finding 5)            key_ct           zero, not invertible, both even, above w, all ones
-Debug permission with secret jobs (finding 7)      key_debug        every slot secret, halt then a secret job
-Stale key word on a reissued ID                    key_stale        timeout and abort, word in the packet's last cycle
-Halt against secret dispatch                       key_halt_race    halt offset swept over doorbell to key request
-Stale word waiting across the freed ID             key_stale_wait   timeout and abort, word presented with ready low
-Stale word held back by key_in_ready_o             key_stale_held   timeout and abort, word in the packet's last cycle
-Halt performed at the secret dispatch cycle        key_halt_cycle   others halted, others free, refused halt
-Abort beside a stalled key result stream           key_abort_held   one packet held, both result slots of a core held
-Zeroization after secret jobs                      zeroize          DONE, zero operand, not invertible, key error, aborted
-                                                                    staged and in the core, beside a halted public job
-Interrupt coalescing by count and timeout          irq              count 0 and 1, timeout 0, count first, timer first,
-                                                                    every irq_o edge to the cycle
-Interrupt flag, mask, W1C and error bit            irq              flag restarts the count, rejected job counts, mask, error
-IRQ_STATUS clear against a completion event        irq_race         response 20 cycles before to 3 after the clear, enabled
-                                                                    and masked, meeting offset from the irq_o delays
-COAL_TIMEOUT write against a running timer         irq_timeout      shortened below and above the elapsed time, lengthened,
-                                                                    both terms equal and one cycle apart
-COAL_COUNT write against pending records           irq_count        lowered below, to and to 0, raised, write -3 to +4 cycles
-                                                                    from a record response
-Coalescing timer wrapped under COAL_TIMEOUT 0      irq_wrap         write before the wrap and 600 cycles into the next lap
-Records of one context reordered across cores      reorder          long constant-time job, short jobs on the other core
-Abort behind another context's running jobs        abort_blocked    one job staged, one fetched, other writes in flight, restart
-Abort with the key port paused or held             abort_key        operand words paused, own packet held, other packet held
-Abort with every core halted                       abort_halted     secret job at the head, one of two cores halted
-Abort beside other contexts' in-order records      abort_flood      records stored behind a halted job, W stalled 95%
-Fetch share of the context weights                 weights          every context backlogged, weights 0 to 4
-=================================================  ===============  ==========================================================
+=================================================  ================  ==========================================================
+Feature or rule                                    Test              Cover point
+=================================================  ================  ==========================================================
+Job flow from doorbell to record                   smoke             XGCD and INV, fast and constant-time
+Register map, reset values, refused accesses       regs              unmapped, RO, partial strobe, misaligned base, lock
+Corner operands                                    directed          a0 = b0, a0 = 1, all ones, power of two up to 2^(w-1)
+Random jobs over contexts with stalls              random_jobs       4 contexts, mixed ring sizes and weights, 48 jobs
+Zero operands, bits above w, both even             bad_operands      each in both modes and opcodes, RANGE_ERROR over zero
+Descriptor checks and their order                  bad_desc          every field of the table, four precedence pairs
+Operand and descriptor read errors                 read_errors       first, middle and last beat, SLVERR and DECERR
+Result and record write errors                     write_errors      first and last beat, record error enters ERROR
+Record write answered with DECERR                  record_decerr     ERROR, error interrupt, CQ_TAIL past the slot
+Doorbell and completion-head rules                 bad_doorbell      out of range, backwards, past S, full ring, in flight
+Full completion ring stalls only its context       cq_full           Sc = 2 full while another context completes 10 jobs
+Submission ring of two entries                     ring_two          S = 2 over several laps, full ring on one doorbell
+Abort with jobs in the core and staged             abort             one running, one staged, unfetched queue skipped
+Abort of an idle context                           abort_idle        fresh, after jobs and in ERROR, no access, runs again
+Reset in traffic and access right after            reset_traffic     two rounds, write and read in the first cycle after
+Swap of an even b0 undone (review finding 2)       finding2          XGCD(3,4), XGCD(3,8), INV(3 mod 8), random even b0
+Shared storage does not stall others (finding 4)   finding4          long constant-time job and 12 invalid descriptors
+Constant-time cycles and AXI sequence              ct_compare        zero, not invertible, bits above w, power of two
+Sustained load, core occupancy (``make perf``)     sustained         8 contexts x 16 jobs, W = 1,024, two cores
+Debug window permission and halt bit               debug_regs        strap set, halt bit read back, refused under lock
+Secret jobs, operands and records (finding 3)      key_basic         XGCD and INV, both modes, zero, both even, above w,
+                                                                     gcd(k, n) = 3, ignored buffer fields, bad secret opcode
+Framing errors routed by ID (finding 11)           key_framing       missing last, early last, error word, unknown IDs,
+                                                                     three requests open
+Dropped words and KEY_DROPPED                      key_dropped       unknown IDs, words after a fault, late words
+Request timeout (finding 12)                       key_timeout       every slot silent, partial stream, slow but in time,
+                                                                     request never taken and withdrawn
+Abort of secret jobs (finding 12)                  key_abort         waiting on words, one in a core and one staged
+Key request withdrawn by an abort                  key_withdraw      ready held low, no result packet, record ABORTED
+Result packet IDs on one handle (finding 14)       key_result_id     one aborted, both running
+Reset in a secret job (finding 6)                  key_reset_sweep   stream cut, reduction cut, state read after reset
+SLVERR beside a secret job                         key_slverr        last beat of A and of B while the secret job runs
+Secret constant-time timing (finding 5)            key_ct            zero, not invertible, both even, above w, all ones
+Debug permission with secret jobs (finding 7)      key_debug         every slot secret, halt then a secret job
+Stale key word on a reissued ID                    key_stale         timeout and abort, word in the packet's last cycle
+Halt against secret dispatch                       key_halt_race     halt offset swept over doorbell to key request
+Stale word waiting across the freed ID             key_stale_wait    timeout and abort, word presented with ready low
+Stale word held back by key_in_ready_o             key_stale_held    timeout and abort, word in the packet's last cycle
+Halt performed at the secret dispatch cycle        key_halt_cycle    others halted, others free, refused halt
+Abort beside a stalled key result stream           key_abort_held    one packet held, both result slots of a core held
+Zeroization after secret jobs                      zeroize           DONE, zero operand, not invertible, key error, aborted
+                                                                     staged and in the core, beside a halted public job
+Interrupt coalescing by count and timeout          irq               count 0 and 1, timeout 0, count first, timer first,
+                                                                     every irq_o edge to the cycle
+Interrupt flag, mask, W1C and error bit            irq               flag restarts the count, rejected job counts, mask, error
+IRQ_STATUS clear against a completion event        irq_race          response 20 cycles before to 3 after the clear, enabled
+                                                                     and masked, meeting offset from the irq_o delays
+COAL_TIMEOUT write against a running timer         irq_timeout       shortened below and above the elapsed time, lengthened,
+                                                                     both terms equal and one cycle apart
+COAL_TIMEOUT edits at the expiry and to 0          irq_timeout_edit  0 early, mid lap and at the expiry, resumed after a wrap,
+                                                                     lengthened and shortened one cycle before, in and after
+COAL_COUNT write against pending records           irq_count         lowered below, to and to 0, raised, write -3 to +4 cycles
+                                                                     from a record response
+Coalescing timer wrapped under COAL_TIMEOUT 0      irq_wrap          write before the wrap and 600 cycles into the next lap
+Records of one context reordered across cores      reorder           long constant-time job, short jobs on the other core
+Abort behind another context's running jobs        abort_blocked     one job staged, one fetched, other writes in flight, restart
+Abort with the key port paused or held             abort_key         operand words paused, own packet held, other packet held
+Abort with every core halted                       abort_halted      secret job at the head, one of two cores halted
+Abort beside other contexts' in-order records      abort_flood       records stored behind a halted job, W stalled 95%
+Fetch share of the context weights                 weights           every context backlogged, weights 0 to 4
+=================================================  ================  ==========================================================
 
 The cover points are covergroups in ``dv/top/slx_tb_cover.svh``, with
 plain bins and crosses only. They sample the testbench's own view: register
@@ -275,6 +277,22 @@ cases run twice, once with each read.
   lengthened to 900 after 100, and 202 to 700 after 200. Writes of 300, 301
   and 302 after 300 cycles put the two terms one cycle apart, equal, and one
   cycle apart the other way.
+- ``irq_timeout_edit`` starts the same timer under a timeout of 600, which
+  passes in cycle ``t + 600``. COAL_TIMEOUT is written 0 after 10, 300 and
+  599 cycles and later set to a nonzero value. No event may come at the old
+  expiry, and the nonzero write must raise ``irq_o`` by the same rule with
+  ``t`` still the first record's response, also when it is written
+  2^16 + 600 cycles in. Under COAL_COUNT 2, a second record 200 cycles
+  after the old expiry must raise the event by the count alone. A write of
+  900 one cycle before the expiry must move the rise to ``t + 903``, and
+  one of 200 must leave it at ``w + 4 = t + 603``. A write of 0, 900 or 200
+  one cycle after the expiry must leave the rise at ``t + 603``, and the
+  next record must then run a timer of 900 or 200.
+- The interface specification does not say whether a COAL_TIMEOUT write
+  accepted in cycle ``t + C`` itself meets the old timeout or the new one.
+  For writes of 0, 900 and 200 in that cycle ``irq_timeout_edit`` takes one
+  rise either at ``t + 603`` or where the new value puts it, and logs which
+  of the two it saw. These three trials have no probe read.
 - ``irq_count`` primes records under one COAL_COUNT, writes another and adds
   records. No event may come from the write itself. The next record must
   raise the event when the count is lowered below the number pending, to it
