@@ -23,6 +23,7 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
       "abort_key": test_abort_key();
       "abort_halted": test_abort_halted();
       "abort_flood": test_abort_flood();
+      "abort_error": test_abort_error();
       "weights": test_weights();
       default: slx_tb_error($sformatf("unknown abort test %s", name));
     endcase
@@ -696,5 +697,6 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
   endtask
 
   `include "slx_tb_abort_flood.svh"
+  `include "slx_tb_abort_error.svh"
 
 endclass

@@ -58,7 +58,7 @@ class slx_tb_tests;
       "irq_count": test_irq_count();
       "irq_wrap": test_irq_wrap();
       "reorder": test_reorder();
-      "abort_blocked", "abort_key", "abort_halted", "abort_flood", "weights": begin
+      "abort_blocked", "abort_key", "abort_halted", "abort_flood", "abort_error", "weights": begin
         slx_tb_abort_tests abort_tests = new(env, ctl, rng.next32());
         abort_tests.run(name);
       end

@@ -185,6 +185,11 @@ def set_abort_halted(rng, W):
     return secret_jobs(rng, W, 6) + short_jobs(rng, W, 12)
 
 
+def set_abort_error(rng, W):
+    long_jobs = [(OP_XGCD, 1, W) + random_pair(rng, W) for _ in range(28)]
+    return long_jobs + short_jobs(rng, W, 8)
+
+
 def set_abort_flood(rng, W):
     return [(OP_XGCD, 1, W) + random_pair(rng, W)] + short_jobs(rng, W, 320)
 
@@ -285,6 +290,7 @@ SETS = {
     "abort_key": set_abort_key,
     "abort_halted": set_abort_halted,
     "abort_flood": set_abort_flood,
+    "abort_error": set_abort_error,
     "weights": lambda rng, W: short_jobs(rng, 64, 240),
     "key_stale_wait": lambda rng, W: secret_jobs(rng, W, 130) + short_jobs(rng, W, 30),
     "key_stale_held": lambda rng, W: secret_jobs(rng, W, 130) + short_jobs(rng, W, 30),
