@@ -145,6 +145,7 @@ Abort behind another context's running jobs        abort_blocked    one job stag
 Abort with the key port paused or held             abort_key        operand words paused, own packet held, other packet held
 Abort with every core halted                       abort_halted     secret job at the head, one of two cores halted
 Abort beside other contexts' in-order records      abort_flood      records stored behind a halted job, W stalled 95%
+Errors while a context aborts                      abort_error      refused CQ_HEAD, record SLVERR, fetches in flight
 Fetch share of the context weights                 weights          every context backlogged, weights 0 to 4
 =================================================  ===============  ==========================================================
 
