@@ -414,7 +414,8 @@ Doorbell and completion head rules:
 - A write of CQ_HEAD with value ``H'`` is accepted when ``H' < 2*Sc`` and
   ``(tail - H') mod 2Sc`` is at most ``(tail - H) mod 2Sc``, where ``tail`` is
   the completion tail in the cycle of the check. Otherwise it is refused and
-  the context enters ERROR.
+  the context enters ERROR, except during ABORTING, as given under Abort and
+  drain.
 - Both writes are checked in the cycle after the later of their AW and W
   handshakes, and they are performed one cycle after the check. The state,
   head and tail of the check cycle decide the outcome.
@@ -814,6 +815,11 @@ Writing CTX_CTRL.abort moves an ACTIVE or ERROR context to ABORTING.
   returns to ACTIVE. The descriptors skipped this way get no record and
   are never read again. CTX_CTRL.abort reads 1 until then, and doorbells
   written meanwhile are refused without a state change.
+- A refused CQ_HEAD write and a record write answered SLVERR or DECERR do
+  not stop an abort. They set the error bit, the context stays ABORTING,
+  and the abort ends in ACTIVE as above. An error in the cycle in which the
+  abort takes effect is treated the same way. Software that needs the
+  context stopped after such an error clears enable once it is idle.
 - An abort never cuts a result packet of the context that has started on
   the key result stream, and it waits for no packet of the context, as
   given under Errors, timeout and abort.
@@ -942,7 +948,7 @@ completion bit of a context is set when its count of unreported records
 reaches COAL_COUNT, when COAL_TIMEOUT cycles pass after the first of them,
 or at once for a record of a descriptor with the irq flag. Setting the bit
 resets the count and the timer. The error bit is set when the context enters
-ERROR.
+ERROR, and during ABORTING on an error that would otherwise enter it.
 
 A record counts in the cycle of the B handshake of its write on the memory
 port, if the response is OKAY. A record whose write gets SLVERR or DECERR

@@ -182,10 +182,13 @@ module slx_ring
         sq_head_d[c] = cfg_i[c].sq_tail;
         sq_fetch_d[c] = cfg_i[c].sq_tail;
       end
+      // An error during an abort leaves it running to ACTIVE, as an abort from ERROR does.
+      if ((bad_pointer_i[c] || record_error_hot[c]) && state_q[c] != CTX_ABORTING) begin
+        state_d[c] = CTX_ERROR;
+      end
       if (abort_req_i[c] && (state_q[c] == CTX_ACTIVE || state_q[c] == CTX_ERROR)) begin
         state_d[c] = CTX_ABORTING;
       end
-      if (bad_pointer_i[c] || record_error_hot[c]) state_d[c] = CTX_ERROR;
 
       if (enable_rise[c]) begin
         state_d[c] = CTX_ACTIVE;
