@@ -998,6 +998,10 @@ masked, leaves ``irq_o`` as it is.
   ``t + k*2^16``, the start of the lap in which the write is accepted. A
   write of 0 stops the timeout event, and the count alone raises the event
   until a nonzero value is written.
+- A COAL_TIMEOUT write accepted in cycle ``t + C`` (with the old ``C``) or
+  later comes too late for the running timer. Its event reports the records
+  with the old value and changes ``irq_o`` in cycle ``t + C + 3``, and the
+  written value applies from the next timer.
 
 An IRQ_STATUS write clears its bits in cycle ``t + 2`` of the table, the
 cycle after it is performed. An event that sets a bit in that cycle or later

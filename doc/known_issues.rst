@@ -143,14 +143,6 @@ Weaknesses
 - ``make test`` runs the one-core W = 64 list from two seeds of the random
   initial state and every other build from one. Seed 3 of that list was run
   by hand and passed.
-- The interface specification does not say whether a COAL_TIMEOUT write
-  accepted in the cycle in which the old timeout passes meets the old value
-  or the new one. ``irq_timeout_edit`` writes 0, a longer and a shorter
-  value in that cycle and takes one rise of ``irq_o`` in either of the two
-  cycles. In the one- and two-core builds at W = 64 the record was
-  reported with the old value in all three, so the rise came in
-  ``t + C + 3`` of the old ``C``. The writes one cycle before and after are
-  checked to the cycle.
 - In ``key_stale_wait`` and ``key_stale_held`` the stale word stays on the
   stream for only a cycle or two after its ID is freed, and no secret job is
   waiting for an ID meanwhile. The rule that keeps the ID out of use is

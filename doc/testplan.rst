@@ -290,11 +290,9 @@ cases run twice, once with each read.
   one of 200 must leave it at ``w + 4 = t + 603``. A write of 0, 900 or 200
   one cycle after the expiry must leave the rise at ``t + 603``, and the
   next record must then run a timer of 900 or 200.
-- The interface specification does not say whether a COAL_TIMEOUT write
-  accepted in cycle ``t + C`` itself meets the old timeout or the new one.
-  For writes of 0, 900 and 200 in that cycle ``irq_timeout_edit`` takes one
-  rise either at ``t + 603`` or where the new value puts it, and logs which
-  of the two it saw. These three trials have no probe read.
+- A write of 0, 900 or 200 accepted in cycle ``t + 600`` itself is too late
+  for the running timer, so the rise must stay at ``t + 603``. These three
+  trials have no probe read.
 - ``irq_count`` primes records under one COAL_COUNT, writes another and adds
   records. No event may come from the write itself. The next record must
   raise the event when the count is lowered below the number pending, to it

@@ -247,19 +247,6 @@
   endtask
 
   // COAL_TIMEOUT EDITS AT THE EXPIRY
-  // The specification gives no single cycle for a write accepted in the cycle
-  // in which the old timeout passes, so one rise at either of the two edges is
-  // taken and the note names it.
-  task coal_close_open(string label, longint unsigned old_rise, longint unsigned new_rise);
-    longint unsigned rise = old_rise;
-    longint unsigned last = old_rise > new_rise ? old_rise : new_rise;
-    while (slx_tb_cycle < last + IrqSettle) cycles(1);
-    if (irq_rises.size() == 1 && irq_rises[0] == new_rise) rise = new_rise;
-    slx_tb_note($sformatf("%s: open case, irq_o rose at %s, old value at %0d, new value at %0d", label,
-                          coal_edges(irq_rises), old_rise, new_rise));
-    coal_close(label, rise);
-  endtask
-
   // One more record must run a timer of the written value.
   task coal_next_timer(string label, int unsigned written, bit late);
     longint unsigned first;
@@ -289,13 +276,7 @@
     old_rise = expiry + IrqRecordDelay;
     new_rise = first + written + IrqRecordDelay;
     if (new_rise < write_edge + CoalTimeoutWriteDelay) new_rise = write_edge + CoalTimeoutWriteDelay;
-    if (offset == 0) begin
-      coal_write_at(write_edge, REG_COAL_TIMEOUT, written);
-      coal_close_open(label, old_rise, new_rise);
-      return;
-    end
-
-    if (offset > 0) new_rise = old_rise;
+    if (offset >= 0) new_rise = old_rise;
     fork
       coal_write_at(write_edge, REG_COAL_TIMEOUT, written);
       coal_probe_rise(label, new_rise, late);
@@ -338,18 +319,15 @@
     coal_zero_trial(name, previous, halt, resume, written, 1'b1);
   endtask
 
-  // A 0 in the cycle of the expiry either comes too late, and the old timeout
-  // reports the record, or stops it until the resumed value passes.
-  task coal_zero_open(string label, int unsigned previous, longint unsigned resume, int unsigned written);
+  // A 0 in the cycle of the expiry comes too late, so the old timeout reports
+  // the record and the resumed value finds no timer running.
+  task coal_zero_late(string label, int unsigned previous, longint unsigned resume, int unsigned written);
     longint unsigned first;
-    longint unsigned rise;
     lite.write_ok(REG_COAL_TIMEOUT, previous);
     coal_record(label, first);
     coal_write_at(first + previous, REG_COAL_TIMEOUT, 0);
     coal_write_at(first + resume, REG_COAL_TIMEOUT, written);
-    rise = first + written + IrqRecordDelay;
-    if (rise < first + resume + CoalTimeoutWriteDelay) rise = first + resume + CoalTimeoutWriteDelay;
-    coal_close_open(label, first + previous + IrqRecordDelay, rise);
+    coal_close(label, first + previous + IrqRecordDelay);
   endtask
 
   // Under COAL_COUNT 2 the second record must raise the event after the old
@@ -385,7 +363,7 @@
     coal_zero_both("0 one cycle before the expiry", 600, 599, 1200, 1500);
     coal_zero_trial("0 early, resumed after a wrap", 600, 100, CoalTimerPeriod + 600, 1000, 1'b1);
     coal_expiry_both("0 one cycle after the expiry", 600, 1, 0);
-    coal_zero_open("0 in the cycle of the expiry", 600, 1200, 1500);
+    coal_zero_late("0 in the cycle of the expiry", 600, 1200, 1500);
 
     // count alone under 0
     coal_zero_count("0, then the count reached", 600, 300, 1'b0);
