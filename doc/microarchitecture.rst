@@ -605,8 +605,11 @@ slx_key
 the 16 IDs. A round-robin pick among the cores' slots that need an ID grants
 the lowest free ID and loads the single request register, in the same cycle
 as the grant. An ID stays in use until the last word of its result packet
-has left, which bounds IDs in use to four per core (two staging slots and
-two result slots), so 16 IDs cover four cores. The search skips the ID of a
+has left. The staging slots and result slots hold at most four IDs per core,
+so 16 IDs cover four cores. The status-only packet of an ABORTED job takes
+no slot and keeps its ID until it is sent, so while the key result stream
+is stalled such packets can hold every ID, and a request then waits for one
+to be freed. The search skips the ID of a
 word waiting on ``key_in``, because that word can belong to the request that
 last held the ID. With four cores and every other ID in use the grant then
 waits for the word to be taken.

@@ -395,12 +395,10 @@ module slx_key
   `SLX_ASSERT_HANDSHAKE(OutStable, key_out_valid_o, key_out_ready_i, {
                         key_out_id_o, key_out_data_o, key_out_last_o, key_out_status_o}, clk_i,
                         rst_ni)
-  `SLX_ASSERT(IdAvailable, !pick_found || id_found || $countones(~id_used_q) == 1, clk_i, rst_ni)
   `SLX_ASSERT(IssueNotOnPort, req_load |-> !(key_in_valid_i && key_in_id_i == id_free), clk_i,
               rst_ni)
   `SLX_ASSERT(PacketAfterClose, res_pop && res_last_i && res_key_valid_i |-> !id_open_q[res_id_i],
               clk_i, rst_ni)
-  `SLX_ASSERT(IdBound, ids_in_use <= 32'(2 * Entries), clk_i, rst_ni)
   `SLX_ASSERT(GrantNotAborted, req_load |-> !abort_all[stage_req_ctx_i[pick_core]], clk_i, rst_ni)
   `SLX_ASSERT(GrantToFreeEntry, req_load |-> !busy_q[pick_entry], clk_i, rst_ni)
   `SLX_ASSERT(OpenIsUsed, (id_open_q & ~id_used_q) == '0, clk_i, rst_ni)
@@ -412,6 +410,10 @@ module slx_key
   `SLX_COVER(Framing, head_fail && !head.error, clk_i, rst_ni)
   `SLX_COVER(Expired, |(busy_q & entry_expired & ~entry_aborted), clk_i, rst_ni)
   `SLX_COVER(TwoOpen, !$onehot0(busy_q), clk_i, rst_ni)
+  // Status-only packets of aborted jobs hold IDs without a slot, so a stalled
+  // result stream can leave a pick waiting for an ID.
+  `SLX_COVER(IdsExhausted, pick_found && !id_found, clk_i, rst_ni)
+  `SLX_COVER(IdsPastSlots, ids_in_use > 32'(2 * Entries), clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // A word forwarded to a request was presented under the same issue of its ID.
