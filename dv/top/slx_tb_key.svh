@@ -109,6 +109,8 @@ class slx_tb_key;
   int last_word_id = -1;  // ID on key_in at the edge before the one just sampled
   int unsigned reissued_after_stale;  // requests issued later with the ID of a stale word
   bit stale_ids[int unsigned];  // IDs of stale words taken, until a request carries one again
+  longint unsigned stale_taken_at;  // edge at which the last stale word was taken
+  int unsigned stale_taken_edges;  // edges that word had been on the stream
 
   // IN FLIGHT
   bit in_driven;
@@ -499,7 +501,11 @@ class slx_tb_key;
         in_owner.sent++;
         in_owner.in_cycles.push_back(slx_tb_cycle);
       end
-      if (in_word.stale) stale_ids[in_word.id] = 1'b1;
+      if (in_word.stale) begin
+        stale_ids[in_word.id] = 1'b1;
+        stale_taken_at = slx_tb_cycle;
+        stale_taken_edges = in_word_edges;
+      end
       if (in_word.drop) begin
         dropped++;
         slx_tb_cover_note(COVER_KEY_DROP, in_word.last, in_word.error, open_count());

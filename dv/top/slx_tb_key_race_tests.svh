@@ -12,6 +12,7 @@ class slx_tb_key_race_tests extends slx_tb_abort_tests;
       "key_stale_held": test_stale_behind_ready(STALE_AT_FREE);
       "key_halt_cycle": test_key_halt_cycle();
       "key_abort_held": test_key_abort_held();
+      "key_stale_reuse": test_key_stale_reuse();
       default: slx_tb_error($sformatf("unknown key race test %s", name));
     endcase
     check_spans();
@@ -428,6 +429,150 @@ class slx_tb_key_race_tests extends slx_tb_abort_tests;
       env.submit(c, secret_job("after the aborts").job);
       env.submit(c, pick(0, "after the aborts"));
     end
+    env.finish();
+  endtask
+
+  // STALE WORD AGAINST A REQUEST THAT NEEDS ITS ID
+  // The result stream is held while secret jobs of ctx 0 that get no key
+  // words are aborted, so their ABORTED packets keep their IDs until every ID
+  // is held. Each round then queues a served job, which waits for an ID, and
+  // lets exactly one packet go with a stale word of its ID in its final cycle.
+  // The waiting job must take that ID, and not in the cycle after the word.
+  task release_packet(output slx_tb_key_request freed);
+    longint unsigned start = slx_tb_cycle;
+    freed = null;
+    while (!key.vif.out_valid && slx_tb_cycle - start < 2000) cycles(1);
+    if (!key.vif.out_valid) begin
+      slx_tb_error("key_stale_reuse: no result word waits on the held stream");
+      return;
+    end
+    freed = key.open[key.vif.out_id];
+    if (freed == null) begin
+      slx_tb_error($sformatf("key_stale_reuse: result word with ID %0d, which has no open request", key.vif.out_id));
+      return;
+    end
+    freed.plan.stale = 1;
+    while (!freed.closed && slx_tb_cycle - start < 4000) begin
+      key.hold_armed = 1;
+      key.out_hold   = 0;
+      cycles(1);
+      while (!key.out_hold && slx_tb_cycle - start < 4000) cycles(1);
+    end
+    if (!freed.closed) slx_tb_error($sformatf("key_stale_reuse: packet of ID %0d not taken", freed.id));
+  endtask
+
+  task test_key_stale_reuse();
+    int unsigned ids = 16;  // every value of key_req_id_o
+    int unsigned slots = 2 * env.num_cores;
+    int unsigned rounds = env.credit_jobs;
+    int unsigned fills = 0;
+    int unsigned starved = 0;
+    int unsigned sole = 0;  // rounds in which the freed ID was the only free one
+    int unsigned longest = 0;
+    int unsigned latest = 0;
+    mem.set_latency(8, 8);
+    mem.set_stalls(0);
+    key.set_latency(2, 10);
+    key.set_stalls(0);
+    key.check_reissue = 1;
+    wait_ready();
+    env.setup(0);
+    key.out_hold = 1;
+
+    // FILL
+    while (key.open_count() < ids && fills < ids) begin
+      slx_tb_key_plan silent[$];
+      longint unsigned start;
+      bit ended;
+      fills++;
+      for (int unsigned i = 0; i < slots; i++) begin
+        slx_tb_key_plan plan = secret_job($sformatf("key_stale_reuse fill %0d.%0d", fills, i), KEY_SILENT);
+        expect_aborted(plan);
+        plan.optional = 1;
+        silent.push_back(plan);
+        env.submit(0, plan.job, 0);
+      end
+      env.ctx[0].ring();
+      start = slx_tb_cycle;
+      foreach (silent[i]) begin
+        while (silent[i].request == null && key.open_count() < ids && slx_tb_cycle - start < 2000) cycles(1);
+        wait_until_fetched(silent[i].job);
+      end
+      cycles(100);
+      slx_tb_note($sformatf("key_stale_reuse fill %0d: %0d IDs held", fills, key.open_count()));
+      abort_start(0, $sformatf("key_stale_reuse fill %0d", fills));
+      abort_wait(abort_timeout(), ended);
+      if (!ended) break;
+    end
+    if (key.open_count() < ids)
+      slx_tb_error($sformatf("key_stale_reuse: %0d of %0d IDs held after %0d aborts", key.open_count(), ids, fills));
+
+    // RELEASE ONE PACKET PER ROUND
+    for (int unsigned round = 0; round < rounds; round++) begin
+      slx_tb_key_plan plan = secret_job($sformatf("key_stale_reuse %0d", round));
+      slx_tb_key_request freed;
+      int unsigned held;
+      int unsigned shown;
+      int gap;
+      env.submit(0, plan.job);
+      cycles(300);
+      if (plan.request != null) begin
+        slx_tb_error($sformatf("%s: key request with %0d IDs held", plan.job.describe(), key.open_count() - 1));
+        continue;
+      end
+      starved++;
+      shown = key.stale_sent;
+      release_packet(freed);
+      if (freed == null) break;
+      held = key.open_count();
+      wait_request(plan, 2000);
+      if (plan.request == null) continue;
+      if (key.stale_sent == shown) begin
+        slx_tb_error($sformatf("key_stale_reuse %0d: no stale word in the final cycle of ID %0d", round, freed.id));
+        continue;
+      end
+      gap = int'(plan.request.raised - key.stale_taken_at);
+      if (key.stale_taken_edges > longest) longest = key.stale_taken_edges;
+      if (gap > latest) latest = gap;
+      slx_tb_note($sformatf(
+                  "key_stale_reuse %0d: ID %0d freed at %0d, stale word taken at %0d after %0d edges, request with ID %0d at %0d",
+                  round,
+                  freed.id,
+                  freed.last_out,
+                  key.stale_taken_at,
+                  key.stale_taken_edges,
+                  plan.request.id,
+                  plan.request.raised
+                  ));
+      if (held == ids - 1) sole++;
+      if (held == ids - 1 && plan.request.id != freed.id)
+        slx_tb_error($sformatf(
+                     "%s: request took ID %0d while ID %0d was the only free one",
+                     plan.job.describe(),
+                     plan.request.id,
+                     freed.id
+                     ));
+      if (plan.request.id == freed.id && gap < 2)
+        slx_tb_error($sformatf(
+                     "%s: request with ID %0d %0d cycles after its stale word was taken", plan.job.describe(), freed.id, gap
+                     ));
+    end
+
+    key.out_hold = 0;
+    env.wait_all(100000);
+    wait_quiet();
+    cycles(20);
+    expect_dropped("key_stale_reuse");
+    slx_tb_note($sformatf(
+                "key_stale_reuse: %0d aborts to hold every ID, %0d of %0d rounds with a job waiting for an ID, %0d with one ID free, stale words on the stream for at most %0d edges, requests up to %0d cycles after",
+                fills,
+                starved,
+                rounds,
+                sole,
+                longest,
+                latest
+                ));
+    if (starved == 0) slx_tb_error("key_stale_reuse: no job waited for an ID");
     env.finish();
   endtask
 

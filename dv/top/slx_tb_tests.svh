@@ -62,7 +62,7 @@ class slx_tb_tests;
         slx_tb_abort_tests abort_tests = new(env, ctl, rng.next32());
         abort_tests.run(name);
       end
-      "key_stale_wait", "key_stale_held", "key_halt_cycle", "key_abort_held": begin
+      "key_stale_wait", "key_stale_held", "key_halt_cycle", "key_abort_held", "key_stale_reuse": begin
         slx_tb_key_race_tests race_tests = new(env, ctl, rng.next32());
         race_tests.run(name);
       end

@@ -290,6 +290,7 @@ SETS = {
     "key_stale_held": lambda rng, W: secret_jobs(rng, W, 130) + short_jobs(rng, W, 30),
     "key_halt_cycle": lambda rng, W: secret_jobs(rng, W, 70),
     "key_abort_held": lambda rng, W: secret_jobs(rng, W, 16) + short_jobs(rng, W, 30),
+    "key_stale_reuse": lambda rng, W: secret_jobs(rng, W, 160),
 }
 
 
