@@ -117,6 +117,32 @@ context and slot. What the campaign does not reach:
   that the zero is reached changes the number of lag updates, which gives a
   different but valid Bezout pair that the checker does not report.
 
+Failing tests
+-------------
+
+- ``check:top_key_stale_reuse_c1_w64``,
+  ``check:top_key_stale_reuse_c1_w64_s2``,
+  ``check:top_key_stale_reuse_c2_w64`` and
+  ``check:top_key_stale_reuse_c4_w64_x1``: two assertions of ``slx_key``
+  fail while ABORTED packets hold key IDs behind a stalled result stream.
+  The key manager model holds ``key_out_ready_i`` low while context 0 posts
+  secret jobs that get no key words and is aborted after each batch. The
+  record of an ABORTED job, and with it its credit, can go before its
+  packet, so more IDs than credits can be in use. ``IdBound`` fails from the
+  request that puts more IDs in use than ``CreditJobs`` (the fifth with one
+  core and the ninth with two, never with four, where ``CreditJobs`` is
+  16). ``IdAvailable`` fails in every cycle in which a staged secret job
+  waits with all 16 IDs held. The interface specification allows both
+  states, because an ID returns to the free IDs only when its packet has
+  been sent and the result stream may be held low for any time. At the
+  ports every round behaved as specified in runs with the error limit
+  raised (seeds 1 and 2 with one and four cores, seed 1 with two). The
+  waiting request took the freed ID two cycles after the stale word, and
+  every packet, record and dropped word was right. In a normal run the
+  assertions reach the error limit of 1,000, so the simulation stops
+  without a TEST line, and a coverage run of the test can write no
+  coverage data.
+
 Weaknesses
 ----------
 
@@ -137,11 +163,13 @@ Weaknesses
   by hand and passed.
 - ``irq_timeout`` never writes COAL_TIMEOUT to 0 while a timer runs, and
   never lengthens the timeout in the cycle in which the old one passes.
-- In ``key_stale_wait`` and ``key_stale_held`` the stale word stays on the
-  stream for only a cycle or two after its ID is freed, and no secret job is
-  waiting for an ID meanwhile. The rule that keeps the ID out of use is
-  therefore seen only as the absence of a request with that ID, never
-  against a request that needs one.
+- A stale word stays on the operand stream for only a cycle or two after
+  its ID is freed in ``key_stale_wait`` and ``key_stale_held``, and for one
+  cycle in ``key_stale_reuse``. At W = 64 we have seen ``key_in_ready_o``
+  low only where key words meet operand beats of a public job on the same
+  core, and ``key_stale_reuse`` does not arrange that. The rule is checked
+  against a request that needs the freed ID in the cycle after the word,
+  never while the word waits.
 - A key manager that breaks the key port rules can have a word taken as a
   word of another request with the same ID, and a key word that arrives in
   the cycle of its request's handshake is dropped.

@@ -128,6 +128,7 @@ Stale word waiting across the freed ID             key_stale_wait   timeout and 
 Stale word held back by key_in_ready_o             key_stale_held   timeout and abort, word in the packet's last cycle
 Halt performed at the secret dispatch cycle        key_halt_cycle   others halted, others free, refused halt
 Abort beside a stalled key result stream           key_abort_held   one packet held, both result slots of a core held
+Stale word against a request that needs its ID     key_stale_reuse  all IDs held on a stalled result stream, one freed a round
 Zeroization after secret jobs                      zeroize          DONE, zero operand, not invertible, key error, aborted
                                                                     staged and in the core, beside a halted public job
 Interrupt coalescing by count and timeout          irq              count 0 and 1, timeout 0, count first, timer first,
@@ -287,7 +288,7 @@ cases run twice, once with each read.
   current lap, so a write of 1,000 must raise ``irq_o`` in
   ``t + 2^16 + 1003``, and writes of 200 and 602 in ``w + 4`` and ``w + 5``.
 
-Seven tests check orderings of the interface specification at the ports:
+Eight tests check orderings of the interface specification at the ports:
 
 - In ``key_stale`` the key manager model puts a word with the ID of an ended
   request on the stream in the cycle that the request's result packet ends,
@@ -319,6 +320,21 @@ Seven tests check orderings of the interface specification at the ports:
   round frees the ID under a waiting word. With seed 1 this happens in 5 of
   24 rounds of ``key_stale_wait`` and 10 of 24 of ``key_stale_held``, with
   one core and with two.
+- In ``key_stale_reuse`` the model holds the key result stream while
+  context 0 posts secret jobs that get no key words, and the context is
+  aborted after each batch. The ABORTED packets keep their IDs, so every ID
+  is held after eight aborts with one core and after two with four. Each
+  round then posts a served secret job, which can get no ID, and lets
+  exactly one packet go with a word of its ID presented in the cycle that
+  its final word is taken. The waiting job's request must carry that ID,
+  the only free one, and must not appear in the cycle after the word. Its
+  own packet is then held, so every ID is in use again for the next round.
+  The test runs ``CreditJobs`` rounds, then releases the stream and checks
+  every packet, record and dropped word. Nothing else uses the operand
+  stream, so the word is taken in the cycle it is presented. The test fails
+  on two assertions of ``slx_key`` (see the known issues). With the error
+  limit raised, every request came two cycles after the stale word was
+  taken, the earliest the rule allows, with one, two and four cores.
 - In ``key_halt_cycle`` the halt of core 0 is written at 27 consecutive
   cycle offsets from the doorbell of a secret job, so that it is performed
   before, in and after the cycle of the job's dispatch. The key words come
@@ -447,7 +463,8 @@ W       Cores  Contexts  Tests
 ======  =====  ========  ============================================================
 64      1, 2   8         every W = 64 line of ``tests.list``
 256     1, 2   8         every W = 256 line, ``reorder`` with two cores only
-64      1, 4   1         smoke, random_jobs, abort, ct_compare
+64      1      1         smoke, random_jobs, abort, ct_compare
+64      4      1         smoke, random_jobs, abort, ct_compare, key_stale_reuse
 512     3      16        smoke, random_jobs (16 jobs), abort, ct_compare (16), reorder,
                          abort_blocked, abort_key, abort_halted, abort_flood, weights
 1,024   2      8         smoke, random_jobs (16 jobs), abort, ct_compare (16), reorder,
