@@ -143,11 +143,13 @@ Weaknesses
 - ``make test`` runs the one-core W = 64 list from two seeds of the random
   initial state and every other build from one. Seed 3 of that list was run
   by hand and passed.
-- In ``key_stale_wait`` and ``key_stale_held`` the stale word stays on the
-  stream for only a cycle or two after its ID is freed, and no secret job is
-  waiting for an ID meanwhile. The rule that keeps the ID out of use is
-  therefore seen only as the absence of a request with that ID, never
-  against a request that needs one.
+- A stale word stays on the operand stream for only a cycle or two after
+  its ID is freed in ``key_stale_wait`` and ``key_stale_held``, and for one
+  cycle in ``key_stale_reuse``. At W = 64 we have seen ``key_in_ready_o``
+  low only where key words meet operand beats of a public job on the same
+  core, and ``key_stale_reuse`` does not arrange that. The rule is checked
+  against a request that needs the freed ID in the cycle after the word,
+  never while the word waits.
 - A key manager that breaks the key port rules can have a word taken as a
   word of another request with the same ID, and a key word that arrives in
   the cycle of its request's handshake is dropped.
