@@ -12,6 +12,5 @@ bind slx_ring slx_fv_order_ring_props #(
     .err_pop_i (pop_to_err),
     .err_ctx_i (fetched_err_job.ctx),
     .err_seq_i (fetched_err_job.seq),
-    .latency_i ('0),
-    .stalls_i  ('0)
+    .latency_i ('0)
 );

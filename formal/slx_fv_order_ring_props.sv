@@ -24,8 +24,7 @@ module slx_fv_order_ring_props #(
     input logic [slx_pkg::CtxBits-1:0] err_ctx_i,
     input logic [slx_pkg::IndexBits-1:0] err_seq_i,
 
-    input logic [31:0] latency_i,  // L, longest burst latency so far
-    input logic [NUM_CTX-1:0][31:0] stalls_i  // S, running count per context
+    input logic [31:0] latency_i  // L, longest burst latency so far
 );
 
   import slx_pkg::*;
@@ -55,19 +54,13 @@ module slx_fv_order_ring_props #(
 
     // ABORT LIMIT
     if (FullBound) begin : gen_full
-      logic [31:0] stalls_base_q;  // S count when ABORTING began
       logic [63:0] limit;
 
-      // Both L and S only grow during an abort, so the limit is checked every
-      // cycle with the values seen so far. It is never looser than the same
-      // bound taken at the end of the run.
-      assign limit = 64'(AbortCycles) + 64'(AbortBursts) * 64'(latency_i) + 64'(stalls_i[c] - stalls_base_q);
+      // L only grows during an abort, so the limit is checked every cycle with
+      // the value seen so far. It is never looser than the same bound taken at
+      // the end of the run.
+      assign limit = 64'(AbortCycles) + 64'(AbortBursts) * 64'(latency_i);
       assign abort_over = 64'(abort_cycles_q) >= limit;
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) stalls_base_q <= '0;
-        else if (!aborting) stalls_base_q <= stalls_i[c];
-      end
     end else begin : gen_fixed
       assign abort_over = 32'(abort_cycles_q) >= AbortCycles;
     end

@@ -169,8 +169,7 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
   // Writes CTX_CTRL.abort and polls CTX_STATUS back to back until the context leaves ABORTING.
   task abort_start(int unsigned c, string name);
     abort_span_t span;
-    key.aborting  = 1;
-    key.abort_ctx = c;
+    key.aborting = 1;
     lite.write_ok(env.ctx[c].addr(REG_CTX_CTRL), 32'h0000_0103);
     span.name = name;
     span.ctx = c;
@@ -215,8 +214,7 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
                    ));
     lite.read_ok(env.ctx[spans[last].ctx].addr(REG_CTX_CTRL), value);
     if (value[1]) slx_tb_error($sformatf("%s: CTX_CTRL.abort reads 1 after ABORTING", spans[last].name));
-    key.aborting  = 0;
-    key.abort_ctx = -1;
+    key.aborting = 0;
   endtask
 
   task abort_measured(int unsigned c, string name);
@@ -229,19 +227,17 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
   // The latency is the largest of the whole run, so the bound is checked at the end.
   function void check_spans();
     int unsigned l = mem.worst_latency;
+    longint unsigned bound = bound_c() + bound_k() * l;
     foreach (spans[i]) begin
       longint unsigned finish = spans[i].ended != 0 ? spans[i].ended : slx_tb_cycle;
-      int unsigned stall = key.stalls_between(spans[i].start, finish);
-      longint unsigned bound = bound_c() + bound_k() * l + stall;
       slx_tb_note($sformatf(
-                  "%s: abort ended %0d cycles after its write, bound %0d (C %0d, k %0d, L %0d, S %0d)",
+                  "%s: abort ended %0d cycles after its write, bound %0d (C %0d, k %0d, L %0d)",
                   spans[i].name,
                   spans[i].ended == 0 ? -1 : int'(spans[i].ended - spans[i].start),
                   bound,
                   bound_c(),
                   bound_k(),
-                  l,
-                  stall
+                  l
                   ));
       $display("SLX_ABORT %s W %0d cores %0d contexts %0d cycles %0d bound %0d", spans[i].name, env.build_width,
                env.num_cores, env.num_ctx, spans[i].ended == 0 ? -1 : int'(spans[i].ended - spans[i].start), bound);

@@ -14,6 +14,5 @@ bind slx_ring slx_fv_order_ring_props #(
     .err_pop_i (pop_to_err),
     .err_ctx_i (fetched_err_job.ctx),
     .err_seq_i (fetched_err_job.seq),
-    .latency_i (tb_slx_top.axi.worst_latency),
-    .stalls_i  (tb_slx_top.key.out_stalls[NUM_CTX-1:0])
+    .latency_i (tb_slx_top.axi.worst_latency)
 );

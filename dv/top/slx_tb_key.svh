@@ -84,8 +84,6 @@ class slx_tb_key;
   bit aborting;  // a context abort is under way
   bit out_hold;  // result stream held with ready low
   bit hold_armed;  // hold the stream once the next result word is taken
-  int abort_ctx = -1;  // context whose open result packets count as stalls of its abort
-  longint unsigned abort_stalls[$];  // edges with ready low while a packet of abort_ctx was open
 
   // PLANS AND REQUESTS
   slx_tb_key_plan plans[bit [31:0]][$];  // by handle, in request order
@@ -119,7 +117,6 @@ class slx_tb_key;
   bit [41:0] req_last;
   longint unsigned req_raised;
   bit [76:0] out_last;
-  bit out_ready_last;  // ready as driven for the edge just sampled
 
   // SECRECY WATCH
   bit watch64[bit [63:0]];
@@ -269,7 +266,6 @@ class slx_tb_key;
 
   // RESET
   function void clear();
-    vif.out_stalls = '0;
     foreach (open[i]) begin
       if (open[i] != null) cut++;
       open[i] = null;
@@ -297,7 +293,6 @@ class slx_tb_key;
     vif.in_last    = 1'b0;
     vif.in_error   = 1'b0;
     vif.out_ready  = 1'b0;
-    out_ready_last = 1'b0;
   endfunction
 
   // REQUESTS
@@ -432,30 +427,13 @@ class slx_tb_key;
     if (fields[8]) close(request);
   endfunction
 
-  // ABORT STALLS
-  // A packet is open from the edge its first word is presented until its final
-  // word is taken.
-  function bit [CtxMax-1:0] open_packets();
-    bit [CtxMax-1:0] contexts = '0;
-    foreach (open[i])
-    if (open[i] != null && open[i].plan.job != null &&
-        (open[i].packet.size() != 0 || (vif.out_valid_q && vif.out_q[76:73] == i)))
-      contexts[open[i].plan.job.ctx] = 1'b1;
-    return contexts;
-  endfunction
-
-  function int unsigned stalls_between(longint unsigned first, longint unsigned last);
-    int unsigned count = 0;
-    foreach (abort_stalls[i]) if (abort_stalls[i] >= first && abort_stalls[i] <= last) count++;
-    return count;
-  endfunction
-
   // EDGE PROCESSING
   function void sample ();
     bit appears = vif.req_valid_q && !req_held;
     if (in_driven) in_word_edges++;
     if (check_reissue && appears && last_word_id >= 0 && vif.req_q[41:38] == last_word_id)
       slx_tb_error($sformatf("key request with ID %0d appears an edge after a word with that ID", last_word_id));
+
     last_word_id = in_driven ? in_word.id : -1;
     if (vif.out_fire_q && vif.out_q[8] && open[vif.out_q[76:73]] != null &&
         open[vif.out_q[76:73]].plan.stale_hold != STALE_NONE) begin
@@ -465,11 +443,6 @@ class slx_tb_key;
         stale_over_free++;
         if (in_word_edges > 1) stale_over_free_early++;
       end
-    end
-    if (!out_ready_last) begin
-      bit [CtxMax-1:0] stalled = open_packets();
-      if (abort_ctx >= 0 && stalled[abort_ctx]) abort_stalls.push_back(slx_tb_cycle);
-      foreach (stalled[c]) if (stalled[c]) vif.out_stalls[c] = vif.out_stalls[c] + 1;
     end
     // an ID is never issued while a word of its ended request waits on the stream
     stale_id = in_driven && in_word.stale ? in_word.id : -1;
@@ -606,7 +579,6 @@ class slx_tb_key;
   function void drive();
     vif.out_ready = !out_hold && !rng.chance(out_stall);
     hold_final();
-    out_ready_last = vif.out_ready;
     present_stale();
     if (!in_driven) choose_word();
     vif.in_valid = in_driven;

@@ -43,7 +43,4 @@ interface slx_tb_key_if (
     out_q       <= {out_id, out_data, out_last, out_status};
   end
 
-  // ABORT BOUND TERMS
-  logic [slx_pkg::CtxMax-1:0][31:0] out_stalls;  // S per context, kept by the key model
-
 endinterface

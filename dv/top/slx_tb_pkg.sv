@@ -79,7 +79,7 @@ package slx_tb_pkg;
   int unsigned slx_tb_last_place_ctx0;
 
   // ABORT BOUND
-  // Terms of C + k*L + S in the interface specification, for one build. The
+  // Terms of C + k*L in the interface specification, for one build. The
   // abort tests and the AbortEnds property of the ring both take them from here.
   function automatic int unsigned slx_tb_field_beats(int unsigned width);
     return (width + 2 + 127) / 128;
