@@ -88,6 +88,7 @@ class slx_tb_key;
   // PLANS AND REQUESTS
   slx_tb_key_plan plans[bit [31:0]][$];  // by handle, in request order
   slx_tb_key_request open[16];
+  longint unsigned freed[16];  // edge that took the final word of the ID's last packet
   slx_tb_key_request requests[$];  // accepted since the last reset
   slx_tb_key_word_t extra[$];  // words for IDs that are not open
   int unsigned dropped;  // words sent since reset that the engine must drop
@@ -272,6 +273,7 @@ class slx_tb_key;
     end
     plans.delete();
     requests.delete();
+    foreach (freed[i]) freed[i] = 0;
     extra.delete();
     dropped   = 0;
     in_driven = 0;
@@ -388,6 +390,7 @@ class slx_tb_key;
   function void close(slx_tb_key_request request);
     request.last_out = slx_tb_cycle;
     request.closed   = 1;
+    freed[request.id] = slx_tb_cycle;
     open[request.id] = null;
     check_packet(request);
     if (request.plan.job != null)
@@ -433,6 +436,13 @@ class slx_tb_key;
     if (in_driven) in_word_edges++;
     if (check_reissue && appears && last_word_id >= 0 && vif.req_q[41:38] == last_word_id)
       slx_tb_error($sformatf("key request with ID %0d appears an edge after a word with that ID", last_word_id));
+
+    // an ID is issued again from the second cycle after its packet ended
+    if (appears && open[vif.req_q[41:38]] != null)
+      slx_tb_error($sformatf("key request with ID %0d issued while its result packet is not sent", vif.req_q[41:38]));
+    else if (appears && freed[vif.req_q[41:38]] != 0 && slx_tb_cycle < freed[vif.req_q[41:38]] + 2)
+      slx_tb_error($sformatf("key request with ID %0d issued in the cycle after its result packet ended",
+                             vif.req_q[41:38]));
 
     last_word_id = in_driven ? in_word.id : -1;
     if (vif.out_fire_q && vif.out_q[8] && open[vif.out_q[76:73]] != null &&
