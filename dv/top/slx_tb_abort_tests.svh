@@ -410,10 +410,13 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
     slx_tb_key_plan waiting;
     slx_tb_key_plan other_held;
     slx_tb_key_plan other;
+    slx_tb_key_plan fresh[$];
     slx_tb_job plain_job;
     int unsigned total;
+    int unsigned own_hold = 3000;  // edges from the abort write to the release
     bit ended;
     longint unsigned start;
+    longint unsigned released;
 
     if (env.num_ctx < 2) begin
       slx_tb_error("abort_key needs two contexts");
@@ -445,7 +448,7 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
     cycles(20);
     expect_dropped("abort_key paused");
 
-    // a result packet held after its first word, with a job waiting for words behind it
+    // own packets held far past the abort, one started and one ABORTED behind it
     held = secret_job("result held");
     waiting = secret_job("waiting behind a held result", KEY_SILENT);
     expect_aborted(waiting);
@@ -453,28 +456,52 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
     env.submit(0, waiting.job, 0);
     env.ctx[0].ring();
     wait_sent(held, total_words(held));
+    wait_request(waiting);
     key.hold_armed = 1;
     start = slx_tb_cycle;
     while (!key.out_hold && slx_tb_cycle - start < 100000) cycles(1);
     if (!key.out_hold) slx_tb_error("abort_key: the held job sent no result word");
     cycles(20);
-    abort_start(0, "abort_key result held");
-    fork
-      begin
-        cycles(300);
-        key.out_hold = 0;
-      end
-    join_none
+    abort_start(0, "abort_key own packets held");
     abort_wait(abort_timeout(), ended);
+    if (!key.out_hold) slx_tb_error("abort_key: the own packet was released before the abort ended");
+    if (!ended) slx_tb_error("abort_key: ctx 0 stayed ABORTING while its own packet was held");
+    if (held.request == null || held.request.closed || waiting.request == null || waiting.request.closed)
+      slx_tb_error("abort_key: an own packet ended before the abort");
+
+    // new requests while both IDs wait for their packets
+    if (ended) begin
+      fresh.push_back(secret_job("issued beside the held packets"));
+      env.submit(0, fresh[0].job);
+      fresh.push_back(secret_job("other context, beside the held packets"));
+      env.submit(1, fresh[1].job);
+      foreach (fresh[i]) wait_request(fresh[i]);
+      while (slx_tb_cycle - spans[$].start < own_hold) cycles(1);
+    end
+    released = slx_tb_cycle;
+    key.out_hold = 0;
     if (!ended) abort_wait(400000, ended);
     env.wait_all(100000);
     wait_quiet(5000);
+    foreach (fresh[i]) begin
+      if (fresh[i].request == null || fresh[i].request.raised > released)
+        slx_tb_error($sformatf("%s: no key request while the own packets were held", fresh[i].job.describe()));
+      else if (fresh[i].job.record_cycle <= fresh[i].request.last_out)
+        slx_tb_error($sformatf(
+                     "%s: record at %0d, its result packet ended at %0d",
+                     fresh[i].job.describe(),
+                     fresh[i].job.record_cycle,
+                     fresh[i].request.last_out
+                     ));
+    end
     slx_tb_note($sformatf(
-                "abort_key: abort at %0d ended at %0d, held record at %0d, held packet ended at %0d",
+                "abort_key: abort at %0d ended at %0d, held record at %0d, stream released at %0d, packets ended at %0d and %0d",
                 spans[$].start,
                 spans[$].ended,
                 held.job.record_cycle,
-                held.request == null ? 0 : held.request.last_out
+                released,
+                held.request == null ? 0 : held.request.last_out,
+                waiting.request == null ? 0 : waiting.request.last_out
                 ));
 
     // another context's held packet does not delay the abort
