@@ -84,19 +84,9 @@ algebra, ``ctl_upset`` and bounded ordering proofs in ``make ci``.
   it (at most a few thousand cycles against bounds of 8,552 to 318,536), so
   its terms are checked only for being large enough.
 - In the top-level builds AbortEnds counts the cycles in which the ring
-  holds the context in ABORTING, with ``L`` and ``S`` as seen so far. The
-  cycles from the accepted abort write to ABORTING, and from its end to the
-  register read, are checked only at the ports by the abort tests. ``S`` is
-  taken from the key manager model, which knows the context of each packet
-  from its own plans, because the key result stream carries only the ID.
-- The abort bound of the interface specification has no key term, because
-  an aborting context waits for no result packet. The abort tests and
-  AbortEnds still add ``S``, the cycles with ``key_out_ready_i`` low while a
-  packet of the aborting context is open, so they are looser than the
-  specification by ``S``, and no check fails when an abort waits for its own
-  packet. In ``abort_key`` at W = 64 with one core (seed 1) the abort ended
-  45 cycles after its write while its own packet was held until 309 cycles
-  after it, and ``S`` added 46 cycles to its bound.
+  holds the context in ABORTING, with ``L`` as seen so far. The cycles from
+  the accepted abort write to ABORTING, and from its end to the register
+  read, are checked only at the ports by the abort tests.
 - ``abort_flood`` reports how often an in-order record meets a ready stored
   record at the last post FIFO place, but cannot force it, because the
   meeting depends on timing that the top level does not control. The

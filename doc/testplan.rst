@@ -40,10 +40,11 @@ Testbench
   on the stream, so it can never meet a reused ID. The model is reset with
   the engine, as the specification requires of the integration.
 - The model checks each result packet against the reference model by ID:
-  status, length and every word. It also checks that IDs of open requests
-  are unique, that every accepted request gets exactly one packet, that
-  requests and result words stay stable until accepted, and that a request
-  is withdrawn only during an abort or after ``KEY_TIMEOUT``.
+  status, length and every word. It also checks that an ID is not issued
+  again before the second cycle after its packet ended, that every accepted
+  request gets exactly one packet, that requests and result words stay
+  stable until accepted, and that a request is withdrawn only during an
+  abort or after ``KEY_TIMEOUT``.
 - A secret job's descriptor points at decoy operand buffers and a filled
   result area. The scoreboard fails the job if any of them is read or
   written, and expects a record with the secret flag and zero iterations.
@@ -167,24 +168,20 @@ back, and the abort ends at the first read that no longer returns ABORTING.
 That read must return ACTIVE, and CTX_CTRL.abort must read 0. The bound
 ``C + k*L`` is computed from the terms of the interface specification for
 the build. The memory model records ``L`` as the longest burst latency of the
-run, counted as the specification counts it. The key manager model also
-counts ``S`` as the edges with ``key_out_ready_i`` low while a result packet
-of the aborting context is open, and the checks add ``S`` to the bound,
-which makes them looser than the specification (see known issues). The
-bound is checked at the end of the run, when ``L`` is final, and it fails
-when a read accepted after the bound still returned ABORTING. Each abort
-prints a line ``SLX_ABORT`` with its length and bound.
+run, counted as the specification counts it. No behaviour of the key manager
+enters the bound. The bound is checked at the end of the run, when ``L`` is
+final, and it fails when a read accepted after the bound still returned
+ABORTING. Each abort prints a line ``SLX_ABORT`` with its length and bound.
 
 The same bound holds in every top-level test through the AbortEnds property
 of the ring. ``slx_tb_pkg`` holds the one definition of ``C`` and ``k`` for a
 build, which the abort tests call and the bind passes to the property as
-parameters. The memory model hands ``L`` to the property, and the key manager
-model keeps a count of ``S`` for every context, from which the property takes
-the part since the abort began. The property counts the cycles in which the
-ring holds the context in ABORTING and fails as soon as they exceed
-``C + k*L + S``, with ``L`` and ``S`` as seen so far. Note that it starts a few
-cycles after the abort write is accepted and ends before the register read
-that sees the new state, so the port-level check above remains the exact one.
+parameters. The memory model hands ``L`` to the property. The property counts
+the cycles in which the ring holds the context in ABORTING and fails as soon
+as they exceed ``C + k*L``, with ``L`` as seen so far. Note that it starts a
+few cycles after the abort write is accepted and ends before the register
+read that sees the new state, so the port-level check above remains the
+exact one.
 
 - ``abort_blocked`` fills every core and staging slot of context 1 with
   constant-time jobs of the build width (at most three cores, because the
@@ -201,14 +198,26 @@ that sees the new state, so the port-level check above remains the exact one.
   checked against the model as in every test.
 - ``abort_key`` aborts a secret job whose key words stopped halfway. The rest
   of its words arrive after its ABORTED packet and must be dropped and
-  counted in KEY_DROPPED. It then holds the key result stream after the
-  first word of a secret result of the aborting context, for 300 cycles
-  after the abort write. That packet must complete with its real status and
-  full data, and the job queued behind it must end ABORTED. Last, the stream
-  is held after the first word of a result of context 1, and an abort of
-  context 0, whose secret job waits for words, must end while the stream is
-  still held, with ``S = 0``. The test does not read the staging slot
-  storage, so the clearing of the aborted slots is not checked here.
+  counted in KEY_DROPPED.
+- In its second part ``abort_key`` holds the key result stream after the
+  first word of a secret result of context 0, with a second secret job of
+  context 0 waiting for words behind it, and then aborts context 0. The
+  stream stays held for 3,000 cycles after the abort write, or until just
+  past the bound if the abort has not ended by then. The abort must end
+  while the stream is held and before either packet of context 0 has ended,
+  so the test fails if the abort waits for its own packets. While the stream is
+  still held, one secret job of the restarted context 0 and one of context 1
+  must each get a key request. After the release the held packet must
+  complete with its real status and full data, and the waiting job must end
+  ABORTED with its status-only packet. The key manager model checks that
+  each packet comes exactly once and that no ID is issued again before the
+  second cycle after its packet ended. The records of the two new jobs must
+  follow their own packets.
+- Last, ``abort_key`` holds the stream after the first word of a result of
+  context 1, and an abort of context 0, whose secret job waits for words,
+  must end while the stream is still held. The test does not read the
+  staging slot storage, so the clearing of the aborted slots is not checked
+  here.
 - ``abort_halted`` halts every core, fetches a secret job of context 1 and
   then three jobs of context 0, and aborts context 0. The abort must end
   within the bound while the halt is set, none of the three jobs may be
@@ -343,9 +352,7 @@ Seven tests check orderings of the interface specification at the ports:
   of context 0 is staged on that core at least 600 cycles before context 0
   is aborted, long enough for its reduction to end. It may end ABORTED or with
   its real result (it ended ABORTED with one core and with two), and the
-  abort must again end within the bound while the stream is held. ``S`` is
-  0 in both aborts, because no packet of context 0 can start while another
-  one is held.
+  abort must again end within the bound while the stream is held.
 - In ``irq_race`` the completion bit of context 0 is set and enabled, and
   the memory holds the write response of the next record of that context.
   It releases the response at an offset of -20 to +3 cycles from the edge
@@ -1038,8 +1045,8 @@ PopInOrder                      order_ring  Descriptors leave the fetch buffer i
 PopReserved                     order_ring  Each one has a reserved slot without a record
 AbortEnds                       order_ring  ABORTING lasts under 43 cycles, or 27 with the
                                             one-cycle read DMA, proved in ``order_abort``
-                                            (1,024 in ``unit_ring``, ``C + k*L + S`` in
-                                            the top-level tests)
+                                            (1,024 in ``unit_ring``, ``C + k*L`` in the
+                                            top-level tests)
 ==============================  ==========  =================================================
 
 The simulation form of StoredReadInTurn sits in ``slx_cpl_reorder`` itself,
