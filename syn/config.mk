@@ -125,6 +125,9 @@ SLX_HOLD_MARGIN_slx_ctl = 10
 SLX_HOLD_MARGIN_slx_regs = 10
 # slx_cpl ended 0.5 ps short of hold at BC on a result slot input path with 5 ps.
 SLX_HOLD_MARGIN_slx_cpl = 10
+# slx_dma ended 3.4 ps short of hold at BC on a write data input with 5 ps,
+# after leaving out the six AO and OA families.
+SLX_HOLD_MARGIN_slx_dma = 10
 export HOLD_SLACK_MARGIN = $(or $(SLX_HOLD_MARGIN_$(DESIGN)),5)
 export PRE_CTS_TCL = $(SLX_ROOT)/syn/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SLX_ROOT)/syn/repair.tcl
