@@ -131,8 +131,12 @@ Weaknesses
 - A constant-time INV at W = 1,024 spends 152 cycles outside the reduction,
   close to the 160-cycle budget.
 - ``make test`` runs the one-core W = 64 list from two seeds of the random
-  initial state and every other build from one. Seed 3 of that list was run
-  by hand and passed.
+  initial state and every other build from one, and every test from seed 1
+  of its own stimulus (``+SEED`` and the vector seed, which
+  ``scripts/top_tests.sh`` fixes). By hand, initial-state seeds 3 to 11 of
+  the one-core W = 64 list, 4 and 5 of the two-core list and 4 of the
+  one-core W = 256 list passed, as did stimulus seeds 2 to 7 of those
+  three lists.
 - A stale word stays on the operand stream for only a cycle or two after
   its ID is freed in ``key_stale_wait`` and ``key_stale_held``, and for one
   cycle in ``key_stale_reuse``. At W = 64 we have seen ``key_in_ready_o``

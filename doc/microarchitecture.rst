@@ -927,16 +927,17 @@ and no negative slack at either corner, each with ``scripts/pnr.sh UNIT``:
 Unit           Size      Instances  Setup WC  Hold BC  Setup BC  Hold WC
 =============  ========  =========  ========  =======  ========  =======
 ``slx_key``    one core      7,058     +38.2     +2.2    +363.6    +24.9
-``slx_dma``    one core     30,038    +188.0     +1.7    +422.6    +41.5
+``slx_dma``    one core     30,628    +249.4     +4.1    +449.8    +24.0
 ``slx_ctl``    W = 64        5,905     +27.9     +7.0    +492.4    +24.0
 ``slx_seq``    W = 64       22,079    +212.7     +1.0    +431.8    +29.8
 ``slx_dbg``    W = 64        5,449    +439.4     +0.5    +544.4    +35.7
-``slx_ring``   W = 128      75,011     +78.4     +2.3    +355.6    +29.6
+``slx_ring``   W = 128      78,405    +124.8     +2.6    +368.0    +27.7
 ``slx_stage``  W = 128      50,882    +108.6     +1.0    +406.4    +17.3
 ``slx_red``    W = 64      109,060    +321.1     +3.5    +707.4    +19.8
 ``slx_cpa``    W = 64       49,014    +207.5     +6.3    +404.9    +44.0
 ``slx_regs``   W = 128      51,525     +26.2     +4.6    +645.0    +30.3
 ``slx_chk``    W = 64       85,045     +32.2     +3.1    +617.4    +29.2
+``slx_cpl``    W = 128     142,118     +75.0     +1.2    +629.2    +26.5
 =============  ========  =========  ========  =======  ========  =======
 
 Slacks are in picoseconds, and the instances include the tap, fill and hold

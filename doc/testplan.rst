@@ -1135,8 +1135,8 @@ cycles.
 Proof file       Engine            Depth   Result                          Target
 ===============  ================  ======  ==============================  ===============
 order_cpl        abc bmc3          13      PASS in 37 s, both tasks        ``formal-ci``
-order_ring       smtbmc yices      16      PASS in 10 s                    ``formal-ci``
-order_abort      smtbmc yices      29, 45  PASS in 734 s and 1,328 s       ``formal``
+order_ring       smtbmc yices      16      PASS in 7 s                     ``formal-ci``
+order_abort      smtbmc yices      29, 45  PASS in 2,585 s and 1,753 s     ``formal``
 order_pdr        abc pdr           none    TIMEOUT, see known issues       ``formal``
 ===============  ================  ======  ==============================  ===============
 
