@@ -135,8 +135,8 @@ Weaknesses
   of its own stimulus (``+SEED`` and the vector seed, which
   ``scripts/top_tests.sh`` fixes). By hand, initial-state seeds 3 to 11 of
   the one-core W = 64 list, 4 and 5 of the two-core list and 4 of the
-  one-core W = 256 list passed, as did stimulus seeds 2 to 7 of those
-  three lists.
+  one-core W = 256 list passed, as did stimulus seeds 2 to 7 of the two
+  W = 64 lists and 2 to 4 of the W = 256 list.
 - A stale word stays on the operand stream for only a cycle or two after
   its ID is freed in ``key_stale_wait`` and ``key_stale_held``, and for one
   cycle in ``key_stale_reuse``. At W = 64 we have seen ``key_in_ready_o``
