@@ -4,9 +4,7 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan. A second reading of the plan added the
 key-port and abort cases at the end of the table. Each row gives the failing
-case, its severity, the fix and the test or run that covers it. A cover entry
-marked "planned" names a test that does not exist yet, and the known-issues
-list carries it.
+case, its severity, the fix and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -74,10 +72,9 @@ list carries it.
      - Top tests ``reset_traffic`` (reset in mid traffic, access in the first
        cycles after reset) and ``key_reset_sweep`` (reset with the key stream
        cut and in the reduction, debug readout and a secret job after it), and
-       core runs ``core_*_resets`` (``make test``). Top test ``reset_traffic``
-       (reset in mid traffic, access in the first cycles after reset) and core
-       runs ``core_*_resets``. The staging and result slot sweeps are asserted
-       (``SweepCleared``) and checked by ``unit_stage`` and ``unit_cpl``.
+       core runs ``core_*_resets`` (``make test``). The staging and result
+       slot sweeps are asserted (``SweepCleared``) and checked by
+       ``unit_stage`` and ``unit_cpl``.
    * - 7
      - A halted core was given a secret job, after which debug access was
        refused and both contexts stopped.
@@ -95,7 +92,8 @@ list carries it.
      - The target campaigns at W = 1,024 do not fit the ten-minute test run.
      - medium
      - ``make perf`` and ``make faults`` run them on a core harness, sharded
-       by seed. ``make test`` keeps to W = 64 and 256 and small samples.
+       by seed. ``make test`` runs the builds above W = 256 on a short list
+       of tests with fewer jobs.
      - ``make perf`` (core harness and sustained top-level load) and
        ``make faults`` (core harness, sharded by seed).
    * - 9
