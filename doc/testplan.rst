@@ -819,10 +819,8 @@ slx_core_flow_cg    core                 result stalled, result slot busy, abort
                                          debug step
 ==================  ===================  ==============================================================
 
-The cover points of the top-level table above belong in the top-level
-testbench (``dv/top/slx_tb_cover.svh``), which does not have them yet. Once
-they are built in, the check counts their bins like those of any other
-covergroup.
+The check counts the bins of the top-level covergroups
+(``dv/top/slx_tb_cover.svh``) like those of the unit and core ones.
 
 Results
 ~~~~~~~
