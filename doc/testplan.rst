@@ -826,23 +826,22 @@ Results
 ~~~~~~~
 
 ``make ci`` ran every unit, core and top-level test of ``make test`` with
-coverage on, on a clean clone pinned to four cores, and its coverage check
+coverage on, on a clean clone pinned to two cores, and its coverage check
 passed with these figures:
 
 =================================  ===================  ======
 Points                             Covered              Target
 =================================  ===================  ======
-Lines of ``rtl/``                  1,476 of 1,495       90%
-                                   (98.7%)
-Branches of ``rtl/``               1,103 of 1,134       90%
+Lines of ``rtl/``                  1,454 of 1,472       90%
+                                   (98.8%)
+Branches of ``rtl/``               1,121 of 1,152       90%
                                    (97.3%)
-Covergroup bins and RTL cover      492 of 492, and 2    all
+Covergroup bins and RTL cover      493 of 493, and 2    all
 properties                         excluded
 =================================  ===================  ======
 
-The 50 missed lines and branches are listed in ``build/coverage/missed.txt``
-after the run. Most of them are in ``slx_ctl`` (20), ``slx_seq`` (9) and
-``slx_chk`` (8).
+The 49 missed lines and branches are listed in ``build/coverage/missed.txt``
+after the run.
 
 Proofs
 ------
