@@ -97,7 +97,7 @@ the standard classes are compiled once per run.
 | `make mutants` | The mutant table run against its tests, part of `make ci` |
 | `make mutant-proofs` | SymbiYosys miters of surviving mutants against the RTL, one check per row, part of `make ci` |
 | `make coverage` | The unit, core and top-level tests of `make test` built with coverage, then the line, branch and cover point check that `make ci` also runs |
-| `make formal` | The z3 ring step and every SymbiYosys proof at W = 8 to 16, up to 45 minutes per proof (the constant-time proof about 37), with the abort proof `order_abort` (about 35 minutes) and the unbounded ordering and abort attempts of `order_pdr` (30 minutes) run only here (not part of `make ci`) |
+| `make formal` | The z3 ring step and every SymbiYosys proof at W = 8 to 16, up to 45 minutes per proof (the constant-time proof about 37), with the abort proof `order_abort` and the unbounded ordering and abort attempts of `order_pdr` (30 minutes) run only here (not part of `make ci`) |
 | `make formal-ci` | The proofs that finish in minutes (shift, zero, algebra, the z3 ring step, ctl_upset, order_cpl at depth 13, order_ring at depth 16), part of `make ci` |
 | `make perf` | Target figures on the core harness and the sustained top-level load |
 | `make faults` | Single-bit upset campaign at W = 64 and 1,024 |
@@ -171,7 +171,7 @@ unless its row says otherwise.
 | The two Bezout invariants of the core on every cycle, W = 8 to 16 | proved | closed at W = 8 by the chain of load, step, run, hold and ring-step proofs in the test plan (the `bezout` file passed in 345 s), not by one proof. The run proof at W = 12 and 16 is undecided after 40 minutes | `make formal` |
 | Shift and zero-detect lemmas against plain arithmetic, W = 8 | proved | PASS | `make ci` (`make formal-ci`) |
 | Exactly-once, in-order records per context, two contexts, small rings (`order_cpl`, `order_ring`) | proved, depth stated | PASS, bounded at depth 13 and 16; the unbounded `order_pdr` runs timed out undecided | `make ci` (`make formal-ci`), `make formal` |
-| Abort ends within a bound, same harness | proved, depth stated | PASS, unbounded by k-induction (`order_abort`): 43 cycles with the harness read DMA (depth 45, 1,328 s) and 27 cycles with a one-cycle read DMA (depth 29, 734 s), which fails when set to 26 | `make formal` |
+| Abort ends within a bound, same harness | proved, depth stated | PASS, unbounded by k-induction (`order_abort`): 43 cycles with the harness read DMA (depth 45, 1,753 s) and 27 cycles with a one-cycle read DMA (depth 29, 2,585 s), which fails when set to 26 | `make formal` |
 | Abort of a context at the top level, counted from the accepted CTX_CTRL.abort write, with other contexts' jobs running, fetched ahead, halted, stalled on the key port or flooding the completion path | within C + k*L of the interface specification | 35 aborts of `abort_blocked`, `abort_key` and `abort_halted` took at most 52 cycles against bounds of 8,776 to 48,014 cycles. `abort_flood` (records of the aborting context stored while every other context floods the completion path with the W channel stalled 95% of the time) took 904 to 7,553 cycles against 26,796 to 318,536, with 41 to 212 write bursts ahead of its last record against write terms of 146 to 638, and at most one record of every other context between two of its records. Every build of the top list with two or more contexts, one seed each | `make ci` (`make test`) |
 | Termination within the constant-time bound, W = 8 | proved, depth stated | PASS, bounded at depth 20 (1,682 s) | `make formal` |
 | Constant-time cycle count independent of the data, W = 8 | proved | PASS, bounded at depth 104 on the final RTL, both tasks (valid 2,190 s, errors 1,780 s, side by side), with the upset flags of `slx_ctl` cut and held clear as the unbounded `ctl_upset` proof gives | `make formal` |
