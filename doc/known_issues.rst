@@ -81,8 +81,8 @@ algebra, ``ctl_upset`` and bounded ordering proofs in ``make ci``.
 - The abort bound ``C + k*L`` of the interface specification is worked
   out by reading ``slx_ring``, ``slx_stage``, ``slx_cpl`` and ``slx_dma``.
   It is loose by design and is not proved. The abort tests end far inside
-  it (at most a few thousand cycles against bounds of 8,552 to 318,536), so
-  its terms are checked only for being large enough.
+  it (the README gives the lengths and bounds), so its terms are checked
+  only for being large enough.
 - In the top-level builds AbortEnds counts the cycles in which the ring
   holds the context in ABORTING, with ``L`` as seen so far. The cycles from
   the accepted abort write to ABORTING, and from its end to the register
