@@ -894,7 +894,7 @@ keep-out the largest class of first-pass routing violations. In
 ``slx_ctl`` this cut the routing CPU time from 10.6 to 6.5 minutes at the
 same area.
 
-The unit constraints differ from a chip boundary in four ways:
+The unit constraints differ from a chip boundary in five ways:
 
 - Input delays are taken from the clock pin of a flop inside the unit
   (``-reference_pin``), because the partner flop sits on the same clock
@@ -906,8 +906,8 @@ The unit constraints differ from a chip boundary in four ways:
 - The unit reset has a minimum input delay of 100 ps, a clock-to-q and four
   buffers of the top-level reset tree.
 - Hold is repaired to a margin of 5 ps (10 ps in ``slx_cpa``, ``slx_ctl``,
-  ``slx_regs`` and ``slx_cpl``), and hold repair may add buffers up to 60%
-  of the instances.
+  ``slx_regs``, ``slx_cpl`` and ``slx_dma``), and hold repair may add
+  buffers up to 60% of the instances.
 - At the clock pins of the register-file macros hold is repaired against
   80 ps of clock uncertainty instead of 50 ps. In ``slx_cpl`` the routed
   leaf net to these pins added about 25 ps of clock delay that the
