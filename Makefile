@@ -169,7 +169,7 @@ coverage: results-clear test-coverage coverage-check
 	@cat $(BUILD)/logs/coverage.log
 	@scripts/summary.sh
 
-# TARGET CAMPAIGNS, outside the per-landing CI
+# TARGET CAMPAIGNS, outside make ci
 perf:
 	@scripts/perf.sh
 
