@@ -401,28 +401,29 @@ Eight tests check orderings of the interface specification at the ports:
   measured delays to the fall and to the rise must be those two values, and
   at the offset where they meet the bit must stay set and ``irq_o`` must
   not fall.
-- In ``zeroize`` the strap is set and the lock is clear. Each secret job of
-  context 0 runs while, with two or more cores, a public job of context 1 is
-  halted before its first update on another core. Round ``i`` aims its
-  secret job at core ``i mod NUM_CORES``. The public job is held on the next
-  core and every other core is halted until the secret job is staged, so the
-  dispatch rule leaves only the target core. The testbench reads the
-  slot storage of every core by hierarchy, with the paths kept in
-  ``dv/top/slx_tb_zero_paths.svh``. In the cycle in which the secret job's
-  record address is first valid on AW, every staging and result bank must be
-  zero or hold what it held before the job, and the job must have changed at
-  least one staging bank of the target core (and one result bank for a DONE
-  job). The core of the secret job is the one that refuses a DBG_CTRL write
-  while the job is staged.
-  After the record, that core must answer the debug window again within 2,000
-  cycles, and then its staging banks are checked once more. It must read IDLE
-  and answer a DBG_DATA read of every register with SLVERR and zero data. A
-  job aborted while it waits for key words may post its record before its
-  slot is cleared, so its staging banks are checked only at that point. The
-  halted public job must read back its start state before and during the
-  secret job. A public job is then halted before its first update and read
-  against the start state of the reduction algorithm note, words above the
-  value included.
+
+In ``zeroize`` the strap is set and the lock is clear. Each secret job of
+context 0 runs while, with two or more cores, a public job of context 1 is
+halted before its first update on another core. Round ``i`` aims its
+secret job at core ``i mod NUM_CORES``. The public job is held on the next
+core and every other core is halted until the secret job is staged, so the
+dispatch rule leaves only the target core. The testbench reads the
+slot storage of every core by hierarchy, with the paths kept in
+``dv/top/slx_tb_zero_paths.svh``. In the cycle in which the secret job's
+record address is first valid on AW, every staging and result bank must be
+zero or hold what it held before the job, and the job must have changed at
+least one staging bank of the target core (and one result bank for a DONE
+job). The core of the secret job is the one that refuses a DBG_CTRL write
+while the job is staged.
+After the record, that core must answer the debug window again within 2,000
+cycles, and then its staging banks are checked once more. It must read IDLE
+and answer a DBG_DATA read of every register with SLVERR and zero data. A
+job aborted while it waits for key words may post its record before its
+slot is cleared, so its staging banks are checked only at that point. The
+halted public job must read back its start state before and during the
+secret job. A public job is then halted before its first update and read
+against the start state of the reduction algorithm note, words above the
+value included.
 
 ``Z_core`` ends in the cycle before the core offers the secret job's result,
 so in the first cycle of every secret result offer the testbench reads the
