@@ -883,7 +883,7 @@ bezout_w16                  run8 at W = 16                                smtbmc
 termination case0 to case7  a or b is zero within N_ct(8) = 14 updates,   abc bmc3        20           2 to 5 min    PASS
                             with no hold before it (W = 8)                                             per case
 ctl_upset                   The op register stays one-hot, delta keeps    smtbmc yices,   unbounded    1 s           PASS
-                            its parity and the upset flag of ``slx_ctl``  1-induction
+                            its parity and the upset flag of ``slx_ctl``  2-induction
                             stays clear, for any input (W = 8)
 ct valid, errors            Two cores in constant-time mode on different  abc bmc3        104          37 min        PASS
                             operands take, finish and release in the                                   (valid),
