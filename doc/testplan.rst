@@ -1163,7 +1163,8 @@ tree and runs the check named in the row, and the row passes when that check
 fails. Later draws only add rows, taken with ``--changed-since`` from the
 lines changed since the draw before, so their split by role follows the
 changed lines. Rows m54 to m59 are all in control units (``slx_cpl`` and
-``slx_seq``), because no datapath line changed in that interval.
+``slx_seq``), because no datapath line changed in that interval. Row m60
+was drawn in the same way from a changed line of ``slx_ring``.
 A row whose line no longer holds its old text leaves the table. Rows
 m08 (``slx_regs``) and m16 (``slx_stage``) left it this way, because the halt
 bit is now kept per core and the staging read enables are built per slot.

@@ -167,7 +167,7 @@ unless its row says otherwise.
 | Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` (`scripts/gate.sh`) |
 | Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 100.00% (603 of 603), and 182 of 182 named points | `make faults` |
 | Same at W = 64 | at least 99% | 100.00% (283 of 283), and 176 of 176 named points | `make faults` |
-| Mutants: one-line RTL faults drawn across the units, each caught by its test or proved equivalent, at most two waived | every row caught or proved, at most 2 waived | 54 rows: 50 caught, m01, m04, m06 and m22 proved equivalent by SymbiYosys miters that `make ci` reruns, none waived | `make ci` (`make mutants`, `make mutant-proofs`) |
+| Mutants: one-line RTL faults drawn across the units, each caught by its test or proved equivalent, at most two waived | every row caught or proved, at most 2 waived | 55 rows: 51 caught, m01, m04, m06 and m22 proved equivalent by SymbiYosys miters that `make ci` reruns, none waived. The rows of `slx_ring` and `slx_key`, among them m60, which was drawn after the last `make ci` run, were run again on their own (`scripts/mutants.py run slx_ring slx_key`) on the final RTL and were all caught | `make ci` (`make mutants`, `make mutant-proofs`) |
 | The two Bezout invariants of the core on every cycle, W = 8 to 16 | proved | closed at W = 8 by the chain of load, step, run, hold and ring-step proofs in the test plan (the `bezout` file passed in 345 s), not by one proof. The run proof at W = 12 and 16 is undecided after 40 minutes | `make formal` |
 | Shift and zero-detect lemmas against plain arithmetic, W = 8 | proved | PASS | `make ci` (`make formal-ci`) |
 | Exactly-once, in-order records per context, two contexts, small rings (`order_cpl`, `order_ring`) | proved, depth stated | PASS, bounded at depth 13 and 16; the unbounded `order_pdr` runs timed out undecided | `make ci` (`make formal-ci`), `make formal` |
