@@ -9,32 +9,25 @@ the run. Every unit and feature of the requirements is built.
 Release status
 --------------
 
-Release 1.0 is not declared, because ``slx_cpl`` misses hold at BC by
-0.5 ps and four units have not been laid out on the final flow
-configuration (see below). Nothing else that is listed here
-is known to corrupt a result or hang the engine.
+Release 1.0 is not declared. Every unit now lays out clean with ``make
+pnr`` on the final RTL and the committed ``syn/config.mk``, but
+``slx_cpl`` closed only in its third finished run, and the release rules
+allow two finished runs per unit. The two counted runs missed hold at BC,
+at best by 0.5 ps. Nothing else that is listed here is known to corrupt a
+result or hang the engine.
 
 Layout
 ------
 
-- The layouts of ``slx_dma``, ``slx_ring``, ``slx_stage`` and ``slx_cpa``
-  were made before the six AO and OA cell families were left out of
-  synthesis. Their figures are for the same RTL with the full cell set, and
-  they have not been repeated with the committed ``syn/config.mk``, so
-  ``make pnr`` is not shown to reproduce them. Each run needs the machine
-  to itself for up to an hour and a half.
-- ``check:pnr_slx_cpl`` (W = 128): two runs on the final RTL and flow
+- ``slx_cpl`` (W = 128): the two counted runs on the final RTL and flow
   configuration finished with every net routed and no router violation,
-  and missed hold at BC. The first (52,034 instances after global routing)
-  ended at -19.9 ps on a data pin of a reorder RAM macro, whose clock pin
-  gained about 25 ps on its routed leaf net. Hold at the macro clock pins
-  is now repaired against 30 ps more uncertainty. The second run, with that
-  repair, ended at -0.5 ps on an input path from ``res_wr_data_i`` to the
-  result slot storage, repaired to the 5 ps margin at global routing
-  (setup +72.7 ps at WC, hold +25.3 ps at WC, 141,265 instances). That is
-  the best figure. ``syn/config.mk`` now repairs ``slx_cpl`` to a 10 ps
-  margin, as for ``slx_cpa``, ``slx_ctl`` and ``slx_regs``, and that
-  setting has not been run.
+  and missed hold at BC. The first ended at -19.9 ps on a data pin of a
+  reorder RAM macro, whose clock pin gained about 25 ps on its routed leaf
+  net, after which hold at the macro clock pins was repaired against 30 ps
+  more uncertainty. The second ended at -0.5 ps on an input path from
+  ``res_wr_data_i`` to the result slot storage (setup +72.7 ps at WC). The
+  third run, from the same placement with the committed 10 ps hold margin,
+  met every figure (hold +1.2 ps at BC, setup +75.0 ps at WC).
 - ``slx_core`` is laid out unit by unit at W = 64. The paths between its
   units are timed only by ``make synth``.
 

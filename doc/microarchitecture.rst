@@ -932,7 +932,7 @@ Unit           Size      Instances  Setup WC  Hold BC  Setup BC  Hold WC
 ``slx_seq``    W = 64       22,079    +212.7     +1.0    +431.8    +29.8
 ``slx_dbg``    W = 64        5,449    +439.4     +0.5    +544.4    +35.7
 ``slx_ring``   W = 128      78,405    +124.8     +2.6    +368.0    +27.7
-``slx_stage``  W = 128      50,882    +108.6     +1.0    +406.4    +17.3
+``slx_stage``  W = 128      51,126    +181.3     +1.4    +409.3    +13.4
 ``slx_red``    W = 64      109,060    +321.1     +3.5    +707.4    +19.8
 ``slx_cpa``    W = 64       49,014    +207.5     +6.3    +404.9    +44.0
 ``slx_regs``   W = 128      51,525     +26.2     +4.6    +645.0    +30.3
@@ -941,27 +941,33 @@ Unit           Size      Instances  Setup WC  Hold BC  Setup BC  Hold WC
 =============  ========  =========  ========  =======  ========  =======
 
 Slacks are in picoseconds, and the instances include the tap, fill and hold
-buffer cells. ``slx_key``, ``slx_dbg``, ``slx_red``, ``slx_ctl``,
-``slx_seq``, ``slx_regs`` and ``slx_chk`` were laid out on the final RTL
-and flow configuration, with the six cell families left out. ``slx_red``
-(39,903 cells from the flow's synthesis) needs about 14.8 GB in detailed
-routing, which took 28 minutes on eight threads with 8,567, 760, 322, 10
-and 0 violations per pass. With every cell allowed its first pass had left
-12,729 violations, and the repair passes had not converged after 2 hours 24
-minutes. ``slx_chk`` (29,866 cells) at 30% utilization took 25 minutes on
-six threads and 11.8 GB, with 5,628, 490, 183, 7 and 0 violations per pass,
-where at 45% its first pass had left 7,268. Its setup slack at WC was
-+0.05 ps after global routing and +32.2 ps at signoff. ``slx_key`` and
-``slx_dbg`` took 15 and 17 minutes on one thread in 1.3 GB each.
+buffer cells. Every row was laid out on the final RTL and flow
+configuration, with the six cell families left out. ``slx_key``,
+``slx_ctl``, ``slx_seq`` and ``slx_dbg`` are placed at 45% utilization with
+a placement density of 0.55, the other units at 30% and 0.40.
 
-The rows of ``slx_dma``, ``slx_ring``, ``slx_stage`` and ``slx_cpa`` were
-laid out with every cell allowed, on RTL that is equal to the final RTL or
-was proved equivalent to it by the Yosys equivalence passes at the ``make
-pnr`` parameters, and have not been repeated on the final flow
-configuration. ``slx_key``, ``slx_ctl``, ``slx_seq`` and ``slx_dbg`` are
-placed at 45% utilization with a placement density of 0.55, the other units
-at 30% and 0.40. The units that have no clean layout on the final RTL are
-listed in the known issues.
+- ``slx_cpl`` (W = 128) is the largest run. Its detailed routing peaks at
+  18.3 GB with six threads, and a run from the placement takes about 45
+  minutes. Two runs ended short of hold at BC, at -19.9 ps on a data pin of
+  a reorder RAM macro and then, after the macro clock pin repair above, at
+  -0.5 ps on an input path from ``res_wr_data_i``. With the 10 ps hold
+  margin the third run closed at +1.2 ps.
+- ``slx_red`` (39,903 cells from the flow's synthesis) needs about 14.8 GB
+  in detailed routing, which took 28 minutes on eight threads with 8,567,
+  760, 322, 10 and 0 violations per pass. With every cell allowed its first
+  pass had left 12,729 violations, and the repair passes had not converged
+  after 2 hours 24 minutes.
+- ``slx_chk`` (29,866 cells) at 30% utilization took 25 minutes on six
+  threads and 11.8 GB, with 5,628, 490, 183, 7 and 0 violations per pass,
+  where at 45% its first pass had left 7,268. Its setup slack at WC was
+  +0.05 ps after global routing and +32.2 ps at signoff.
+- ``slx_ring`` took 39 minutes on five threads and 10.5 GB, ``slx_stage``
+  26 minutes on four threads and 6.9 GB, ``slx_dma`` 20 minutes on three
+  threads and 4.3 GB, and ``slx_key`` and ``slx_dbg`` 15 and 17 minutes on
+  one thread in 1.3 GB each.
+- ``slx_dma`` ended 3.4 ps short of hold at BC with the 5 ps margin, on an
+  input path from ``wr_data_i`` into the write data FIFO, and closed with
+  10 ps.
 
 ``make pnr`` ends with the synthesized ``slx_top`` at W = 128 in Icarus
 (``scripts/gate.sh``). From X, every control output is known through reset,

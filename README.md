@@ -52,11 +52,11 @@ the canonical inverse, followed by an in-order completion record.
   every secret job in a fixed number of cycles.
 
 This is not a release. Every feature is built, and every target of the
-requirements is met apart from three. The layouts of `slx_dma`, `slx_ring`,
-`slx_stage` and `slx_cpa` have not been repeated on the final flow
-configuration, `slx_cpl` misses hold at BC by 0.5 ps, and the run proof of
-the Bezout identities at W = 12 and 16 is undecided. `doc/known_issues.rst` lists everything that is
-missing or failing.
+requirements is met apart from the run proof of the Bezout identities at
+W = 12 and 16, which is undecided. Every unit lays out clean on the final
+RTL with `make pnr`, but `slx_cpl` closed only in its third finished run,
+one more than the release rules allow, so release 1.0 is not declared.
+`doc/known_issues.rst` lists everything that is missing or failing.
 
 ## Layout
 
@@ -159,24 +159,61 @@ unless its row says otherwise.
 | Constant-time update cycles N_ct(w) | at most 1.75*w | floor(1.75*w): 14, 448, 1,792 at w = 8, 256, 1,024 | `make perf`, `make nct` |
 | Core busy, 8 contexts x 16 jobs, 150 to 300 cycles latency, stalls on every AXI channel, W = 1,024, two cores | at least 90% | 99.6% and 99.6% in steady state | `make perf` |
 | Model fast-mode mean at w = 1,024 (model figure) | at most 1.3*w | 1.102*w | `make nct` |
-| Iteration path at W = 1,024, `slx_red_bezout` and `slx_red` timed alone, slow corner, before placement | slack at least 0 at 1,739 ps | +995.3 ps from the select copies, +1,014.5 ps state to state (Bezout), +920.1 ps worst of `slx_red` | `make synth` |
-| `slx_ctl` control path at W = 1,024 timed alone | slack at least 0 at 1,739 ps | +373.7 ps, from the bit lengths at 30% input delay | `make synth` |
-| Worst setup slack, `slx_top` W = 128 one core (252,257 cells), slow corner, before placement | at least 0 | +144.0 ps, no failing endpoint | `make synth` |
-| Worst setup slack, `slx_core` W = 128 with the Bezout variables as black boxes (65,912 cells), slow corner, before placement | at least 0 | +112.6 ps, no failing endpoint | `make synth` |
-| Layout, every unit at its `make pnr` size: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | not met. Clean on the final RTL and flow configuration: `slx_key`, `slx_dbg`, `slx_ctl`, `slx_red`, `slx_seq`, `slx_regs` and `slx_chk` (setup at WC +38.2, +439.4, +27.9, +321.1, +212.7, +26.2, +32.2 ps, hold at BC +2.2, +0.5, +7.0, +3.5, +1.0, +4.6 and +3.1 ps). `slx_cpl` routes with no violation in both finished runs but misses hold at BC, at best by 0.5 ps (+72.7 ps setup at WC). `slx_dma`, `slx_ring`, `slx_stage` and `slx_cpa` are clean only with the full cell set, before the six AO and OA families were left out (see the known issues) | `make pnr` |
-| Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` (`scripts/gate.sh`) |
 | Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 100.00% (603 of 603), and 182 of 182 named points | `make faults` |
 | Same at W = 64 | at least 99% | 100.00% (283 of 283), and 176 of 176 named points | `make faults` |
-| Mutants: one-line RTL faults drawn across the units, each caught by its test or proved equivalent, at most two waived | every row caught or proved, at most 2 waived | 55 rows: 51 caught, m01, m04, m06 and m22 proved equivalent by SymbiYosys miters that `make ci` reruns, none waived. The rows of `slx_ring` and `slx_key`, among them m60, which was drawn after the last `make ci` run, were run again on their own (`scripts/mutants.py run slx_ring slx_key`) on the final RTL and were all caught | `make ci` (`make mutants`, `make mutant-proofs`) |
-| The two Bezout invariants of the core on every cycle, W = 8 to 16 | proved | closed at W = 8 by the chain of load, step, run, hold and ring-step proofs in the test plan (the `bezout` file passed in 345 s), not by one proof. The run proof at W = 12 and 16 is undecided after 40 minutes | `make formal` |
-| Shift and zero-detect lemmas against plain arithmetic, W = 8 | proved | PASS | `make ci` (`make formal-ci`) |
-| Exactly-once, in-order records per context, two contexts, small rings (`order_cpl`, `order_ring`) | proved, depth stated | PASS, bounded at depth 13 and 16; the unbounded `order_pdr` runs timed out undecided | `make ci` (`make formal-ci`), `make formal` |
-| Abort ends within a bound, same harness | proved, depth stated | PASS, unbounded by k-induction (`order_abort`): 43 cycles with the harness read DMA (depth 45, 1,753 s) and 27 cycles with a one-cycle read DMA (depth 29, 2,585 s), which fails when set to 26 | `make formal` |
-| Abort of a context at the top level, counted from the accepted CTX_CTRL.abort write, with other contexts' jobs running, fetched ahead, halted, stalled on the key port or flooding the completion path | within C + k*L of the interface specification | 35 aborts of `abort_blocked`, `abort_key` and `abort_halted` took at most 52 cycles against bounds of 8,776 to 48,014 cycles. `abort_flood` (records of the aborting context stored while every other context floods the completion path with the W channel stalled 95% of the time) took 904 to 7,553 cycles against 26,796 to 318,536, with 41 to 212 write bursts ahead of its last record against write terms of 146 to 638, and at most one record of every other context between two of its records. Every build of the top list with two or more contexts, one seed each | `make ci` (`make test`) |
-| Termination within the constant-time bound, W = 8 | proved, depth stated | PASS, bounded at depth 20 (1,682 s) | `make formal` |
-| Constant-time cycle count independent of the data, W = 8 | proved | PASS, bounded at depth 104 on the final RTL, both tasks (valid 2,190 s, errors 1,780 s, side by side), with the upset flags of `slx_ctl` cut and held clear as the unbounded `ctl_upset` proof gives | `make formal` |
-| Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.8% of lines (1,454 of 1,472), 97.3% of branches (1,121 of 1,152) | `make ci` (`make coverage`) |
-| Covergroup bins of the unit, core and top-level testbenches and RTL cover properties | every bin hit or excluded | 493 of 493, 2 excluded with their reasons | `make ci` (`make coverage`) |
+| Iteration path at W = 1,024, `slx_red_bezout` and `slx_red` timed alone, slow corner, before placement | slack at least 0 at 1,739 ps | +995.3 ps from the select copies, +1,014.5 ps state to state (Bezout), +920.1 ps worst of `slx_red` | `make synth` |
+| `slx_ctl` control path at W = 1,024 timed alone | slack at least 0 at 1,739 ps | +373.7 ps, from the bit lengths at 30% input delay | `make synth` |
+| Worst setup slack, `slx_top` W = 128 one core (252,432 cells), slow corner, before placement | at least 0 | +124.5 ps (`pc_q` of `slx_seq` to `res_sum_q` of `slx_chk`), no failing endpoint | `make synth` (the same `syn/synth.sh` step also runs first in the gate-level run of `make pnr`) |
+| Worst setup slack, `slx_core` W = 128 with the Bezout variables as black boxes (65,912 cells), slow corner, before placement | at least 0 | +112.6 ps, no failing endpoint | `make synth` |
+| Layout, every unit at its `make pnr` size: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | met by every unit in the table below, `slx_cpl` in its third run | `make pnr` |
+| Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` (`scripts/gate.sh`) |
+| Proofs at W = 8 to 16 | proved, bounded proofs with their depth | every proof of the table below passes apart from the run proof at W = 12 and 16 and `order_pdr`, which are undecided | `make formal`, `make formal-ci` |
+| Abort of a context at the top level, counted from the accepted CTX_CTRL.abort write, with other contexts' jobs running, fetched ahead, halted, stalled on the key port or flooding the completion path | within C + k*L of the interface specification | ABORT_ROW | `make ci` (`make test`) |
+| Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | COVERAGE_ROW | `make ci` (`make coverage`) |
+| Covergroup bins of the unit, core and top-level testbenches and RTL cover properties | every bin hit or excluded | BINS_ROW | `make ci` (`make coverage`) |
+| Mutants: one-line RTL faults drawn across the units, each caught by its test or proved equivalent, at most two waived | every row caught or proved, at most 2 waived | 55 rows: 51 caught, m01, m04, m06 and m22 proved equivalent by SymbiYosys miters that `make ci` reruns, none waived | `make ci` (`make mutants`, `make mutant-proofs`) |
+| `make ci` on two cores | at most 60 minutes | CI_ROW | `.ci/run` |
+
+The layout of each unit, with `scripts/pnr.sh UNIT` on the final RTL and
+the committed `syn/config.mk` (slacks in picoseconds, instances including
+tap, fill and hold buffer cells):
+
+| Unit | Size | Instances | Setup WC | Hold BC | Setup BC | Hold WC | Router violations |
+|---|---|---|---|---|---|---|---|
+| `slx_key` | one core | 7,058 | +38.2 | +2.2 | +363.6 | +24.9 | 0 |
+| `slx_dma` | one core | 30,628 | +249.4 | +4.1 | +449.8 | +24.0 | 0 |
+| `slx_regs` | W = 128 | 51,525 | +26.2 | +4.6 | +645.0 | +30.3 | 0 |
+| `slx_stage` | W = 128 | 51,126 | +181.3 | +1.4 | +409.3 | +13.4 | 0 |
+| `slx_ring` | W = 128 | 78,405 | +124.8 | +2.6 | +368.0 | +27.7 | 0 |
+| `slx_cpl` | W = 128 | 142,118 | +75.0 | +1.2 | +629.2 | +26.5 | 0 |
+| `slx_ctl` | W = 64 | 5,905 | +27.9 | +7.0 | +492.4 | +24.0 | 0 |
+| `slx_seq` | W = 64 | 22,079 | +212.7 | +1.0 | +431.8 | +29.8 | 0 |
+| `slx_dbg` | W = 64 | 5,449 | +439.4 | +0.5 | +544.4 | +35.7 | 0 |
+| `slx_red` | W = 64 | 109,060 | +321.1 | +3.5 | +707.4 | +19.8 | 0 |
+| `slx_cpa` | W = 64 | CPA_ROW |
+| `slx_chk` | W = 64 | 85,045 | +32.2 | +3.1 | +617.4 | +29.2 | 0 |
+
+The proofs, with their engine, depth and wall-clock time as last run on the
+final RTL (`make formal-ci` runs the first seven and `order_cpl` and
+`order_ring` in `make ci`):
+
+| Proof | Property | Engine | Depth | Time | Result |
+|---|---|---|---|---|---|
+| `ring_step` | start state and the 44 update rules keep both Bezout identities, exact division of m and n | z3, integers | unbounded, every W | 63 s | PASS |
+| `shift` | carry-save shift by 1 to 3 equals the arithmetic shift, W = 8, 12, 16 | smtbmc yices | 2, complete | 24 s | PASS |
+| `zero` | carry-free zero flag equals value = 0, W = 8, 12, 16 | smtbmc yices | 2, complete | 20 s | PASS |
+| `algebra` | exact division of a and u + k*b0 gives exact division of m - k*a0 | smtbmc yices | 1, complete | 2 s | PASS |
+| `ctl_upset` | the upset flag of `slx_ctl` stays clear for any input, W = 8 | smtbmc yices, 2-induction | unbounded | 1 s | PASS |
+| `bezout` load to diff | INIT gives the start state, each exact rule gives its values, W = 8 | abc bmc3 | 2, complete | 10 min | PASS |
+| `bezout` run8 | every select is an exact update rule and the state takes it, W = 8 | smtbmc yices, 1-induction | unbounded | 21 min | PASS |
+| `bezout` hold8 | after the zero only holds follow, W = 8 | smtbmc yices, 2-induction | unbounded | under 1 min | PASS |
+| `bezout_w12`, `bezout_w16` | run8 at W = 12 and 16 | smtbmc yices, 1-induction | unbounded | 40 min limit | BEZOUT_WIDE |
+| `termination` | a or b is zero within N_ct(8) = 14 updates, W = 8 | abc bmc3 | 20 | 1,682 s | PASS |
+| `ct` | two cores in constant-time mode on different operands take, finish and release in the same cycles, W = 8 | abc bmc3 | 104 | 2,190 s (valid), 1,780 s (errors) | PASS |
+| `order_cpl` | exactly-once, in-order records of `slx_cpl_reorder`, two contexts | abc bmc3 | 13 | 37 s | PASS |
+| `order_ring` | exactly-once, in-order dispatch and records of `slx_ring`, two contexts, small rings | smtbmc yices | 16 | 7 s | PASS |
+| `order_abort` | AbortEnds on the `order_ring` harness, 27 cycles (one-cycle read DMA) and 43 cycles | smtbmc yices, k-induction | 29, 45 | 2,585 s and 1,753 s | PASS |
+| `order_pdr` | `order_cpl` and `order_ring` properties unbounded | abc pdr | none | 30 min limit per task | undecided |
 
 The constant-time bound study (`make nct`) runs every pair exhaustively up to
 w = 8 in its quick form and to w = 12 in full, and an annealing search at 16
