@@ -2,6 +2,7 @@
 
 typedef class slx_tb_abort_tests;
 typedef class slx_tb_key_race_tests;
+typedef class slx_tb_slot_tests;
 
 class slx_tb_tests;
 
@@ -66,6 +67,10 @@ class slx_tb_tests;
       "key_stale_wait", "key_stale_held", "key_halt_cycle", "key_abort_held", "key_stale_reuse": begin
         slx_tb_key_race_tests race_tests = new(env, ctl, rng.next32());
         race_tests.run(name);
+      end
+      "result_slots": begin
+        slx_tb_slot_tests slot_tests = new(env, ctl, rng.next32());
+        slot_tests.run(name);
       end
       default: slx_tb_error($sformatf("unknown test %s", name));
     endcase
@@ -1283,3 +1288,4 @@ endclass
 `include "slx_tb_key_tests.svh"
 `include "slx_tb_abort_tests.svh"
 `include "slx_tb_key_race_tests.svh"
+`include "slx_tb_slot_tests.svh"

@@ -298,6 +298,7 @@ SETS = {
     "key_halt_cycle": lambda rng, W: secret_jobs(rng, W, 70),
     "key_abort_held": lambda rng, W: secret_jobs(rng, W, 16) + short_jobs(rng, W, 30),
     "key_stale_reuse": lambda rng, W: secret_jobs(rng, W, 160),
+    "result_slots": lambda rng, W: secret_jobs(rng, W, 12) + short_jobs(rng, W, 40),
 }
 
 
