@@ -129,6 +129,7 @@ Stale word waiting across the freed ID             key_stale_wait    timeout and
 Stale word held back by key_in_ready_o             key_stale_held    timeout and abort, word in the packet's last cycle
 Halt performed at the secret dispatch cycle        key_halt_cycle    others halted, others free, refused halt
 Abort beside a stalled key result stream           key_abort_held    one packet held, both result slots of a core held
+Result slots of a core at the ports                result_slots      W held, two secret results held, older first per exit
 Stale word against a request that needs its ID     key_stale_reuse   all IDs held on a stalled result stream, one freed a round
 Zeroization after secret jobs                      zeroize           DONE, zero operand, not invertible, key error, aborted
                                                                      staged and in the core, beside a halted public job
@@ -472,6 +473,49 @@ declared width of 200 so that bits above w fit in the operand words.
 ``weights`` run at W = 64 and W = 256 and in every wide build, all of which
 have two or more contexts.
 
+Result slots
+------------
+
+``result_slots`` halts every core but core 0, so that every job of the test
+runs there, and follows core 0 through DBG_STATUS and BUSY0 with the strap
+set. Each state read follows a DBG_CTRL write that selects core 0. A core
+counts as stopped when every poll over 3,000 cycles reads SLOT and BUSY0
+rises by exactly the number of cycles between its first and last read. A
+core passes through SLOT on its way to a free slot, so a single SLOT reading
+counts only when it still reads SLOT 200 cycles later. The test runs at
+W = 64 with one and two cores.
+
+- Write held. The memory holds WREADY low from the start, and short public
+  jobs are posted one at a time, each to the next context. Each must end in
+  IDLE until one ends in SLOT, which must not come before two results have
+  finished. Three more jobs are then queued. The first must be staged, the
+  third must not be staged while the core stays in SLOT, and the second is
+  only counted. Once W is released, the result writes must start in the
+  order in which the core finished the jobs.
+- Key result stream held. The key manager model holds ``key_out_ready_i``
+  low from the start, and a secret job of context 1 presents its packet. A
+  public job of context 2 must then be written and get its record while that
+  packet waits. A secret job of context 3 takes the freed slot, and the next
+  public job must stop the core in SLOT. Three public jobs of contexts 5 to
+  7 are queued behind it as above, and no waiting public job may write a
+  result or a record before the release. An abort of context 5 must end
+  within the bound with an ABORTED record for its staged job, and the
+  oldest queued job must take that staging slot. After the release the
+  older secret packet must end before the younger one starts, and each
+  secret record must follow its own packet.
+- Same exit. The ABORTED packet of a secret job of context 0 that got no key
+  words holds the stream. Secret jobs of contexts 1 and 2 then fill both
+  slots without starting a packet, and a public job behind them must stop
+  the core with one more job staged. After the release the ABORTED packet,
+  the older and the younger secret packet must go out in that order.
+
+With seed 1, on one core and on two, core 0 reached SLOT at the seventh job
+with W held, and the result writes of the six jobs before it had their AW
+accepted by then. In every stop one of the three queued jobs was staged.
+The older-first rule is not checked for the exit of a record without a
+result write, because the specification does not say when such a record
+counts as posted, so we have no stimulus that holds that exit.
+
 Builds
 ------
 
@@ -604,6 +648,13 @@ either outcome:
   agree with whichever it is.
 - A secret job that had not yet reached a staging slot when its context was
   aborted or the engine was reset may end without a key request.
+- The number of results that the write path takes out of the result slots
+  of a core while W is held is not stated. ``result_slots`` requires at
+  least two finished results before SLOT and reports the count.
+- The interface specification does not state when a core frees the staging
+  slot of the job that it holds in SLOT. ``result_slots`` requires one more
+  job to be staged behind such a core and none past the second, and reports
+  whether the second is staged.
 
 Core and unit tests
 -------------------
