@@ -232,7 +232,8 @@ class slx_tb_slot_tests extends slx_tb_key_race_tests;
         ));
     if (held < 0) slx_tb_error("result_slots write held: core 0 never reached SLOT with W held");
     else if (held < 2)
-      slx_tb_error($sformatf("result_slots write held: SLOT after %0d finished results, two slots take two", held));
+      slx_tb_error($sformatf(
+                   "result_slots write held: SLOT after %0d finished results, before both slots were taken", held));
 
     // staging fills behind the held core
     if (held >= 0) begin
