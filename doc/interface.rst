@@ -243,7 +243,9 @@ follows.
 
 - At most two results of one core wait to be drained. While both slots of
   a core are taken, the core holds its next result (DBG_STATUS state SLOT)
-  and takes no further job from staging. Its staging slots can still fill.
+  and takes no further job from staging. The staging slot of the held job
+  is freed only when its result is handed over, and the other staging slot
+  can still fill.
 - When both slots of a core wait for the same exit (result write, record
   without a write or packet), the older goes first. A slot that has to wait
   does not hold up the other, so the results of one core can be written or

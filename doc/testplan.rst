@@ -512,7 +512,8 @@ W = 64 with one and two cores.
 
 With seed 1, on one core and on two, core 0 reached SLOT at the seventh job
 with W held, and the result writes of the six jobs before it had their AW
-accepted by then. In every stop one of the three queued jobs was staged.
+accepted by then. Exactly one of the three queued jobs must be staged
+behind a stopped core, because the held job keeps its staging slot.
 The older-first rule is not checked for the exit of a record without a
 result write, because the specification does not say when such a record
 counts as posted, so we have no stimulus that holds that exit.
@@ -652,10 +653,6 @@ either outcome:
 - The number of results that the write path takes out of the result slots
   of a core while W is held is not stated. ``result_slots`` requires at
   least two finished results before SLOT and reports the count.
-- The interface specification does not state when a core frees the staging
-  slot of the job that it holds in SLOT. ``result_slots`` requires one more
-  job to be staged behind such a core and none past the second, and reports
-  whether the second is staged.
 
 Core and unit tests
 -------------------

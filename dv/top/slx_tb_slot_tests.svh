@@ -175,10 +175,9 @@ class slx_tb_slot_tests extends slx_tb_key_race_tests;
   endfunction
 
   // QUEUE BEHIND A HELD CORE
-  // Three public jobs are queued behind core 0 while it is in SLOT. The first
-  // must be staged and the third must wait. Whether the second is staged
-  // depends on when the core frees the staging slot of the job it holds,
-  // which the interface specification does not state, so it is only reported.
+  // Three public jobs are queued behind core 0 while it is in SLOT. The held
+  // job keeps its staging slot until its result is handed over, so exactly
+  // the first is staged.
   task queue_behind(string where, int unsigned contexts[$], output slx_tb_job behind[$],
                     output int unsigned staged_count);
     behind.delete();
@@ -196,7 +195,8 @@ class slx_tb_slot_tests extends slx_tb_key_race_tests;
     for (int unsigned i = staged_count; i < 3; i++)
       if (!untouched_operands(behind[i]))
         slx_tb_error($sformatf("%s: %s operands read out of order or in part", where, behind[i].describe()));
-    if (staged_count > 2) slx_tb_error($sformatf("%s: three jobs staged on a core with two staging slots", where));
+    if (staged_count != 1)
+      slx_tb_error($sformatf("%s: %0d of 3 queued jobs staged behind SLOT, expected 1", where, staged_count));
   endtask
 
   // PUBLIC RESULTS BEHIND A HELD W CHANNEL
