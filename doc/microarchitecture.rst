@@ -934,7 +934,7 @@ Unit           Size      Instances  Setup WC  Hold BC  Setup BC  Hold WC
 ``slx_ring``   W = 128      78,405    +124.8     +2.6    +368.0    +27.7
 ``slx_stage``  W = 128      51,126    +181.3     +1.4    +409.3    +13.4
 ``slx_red``    W = 64      109,060    +321.1     +3.5    +707.4    +19.8
-``slx_cpa``    W = 64       49,014    +207.5     +6.3    +404.9    +44.0
+``slx_cpa``    W = 64       49,469    +141.4     +8.0    +367.7    +41.9
 ``slx_regs``   W = 128      51,525     +26.2     +4.6    +645.0    +30.3
 ``slx_chk``    W = 64       85,045     +32.2     +3.1    +617.4    +29.2
 ``slx_cpl``    W = 128     142,118     +75.0     +1.2    +629.2    +26.5
@@ -962,7 +962,8 @@ a placement density of 0.55, the other units at 30% and 0.40.
   where at 45% its first pass had left 7,268. Its setup slack at WC was
   +0.05 ps after global routing and +32.2 ps at signoff.
 - ``slx_ring`` took 39 minutes on five threads and 10.5 GB, ``slx_stage``
-  26 minutes on four threads and 6.9 GB, ``slx_dma`` 20 minutes on three
+  26 minutes on four threads and 6.9 GB, as did ``slx_cpa`` in 7.0 GB,
+  ``slx_dma`` 20 minutes on three
   threads and 4.3 GB, and ``slx_key`` and ``slx_dbg`` 15 and 17 minutes on
   one thread in 1.3 GB each.
 - ``slx_dma`` ended 3.4 ps short of hold at BC with the 5 ps margin, on an

@@ -190,7 +190,7 @@ tap, fill and hold buffer cells):
 | `slx_seq` | W = 64 | 22,079 | +212.7 | +1.0 | +431.8 | +29.8 | 0 |
 | `slx_dbg` | W = 64 | 5,449 | +439.4 | +0.5 | +544.4 | +35.7 | 0 |
 | `slx_red` | W = 64 | 109,060 | +321.1 | +3.5 | +707.4 | +19.8 | 0 |
-| `slx_cpa` | W = 64 | CPA_ROW |
+| `slx_cpa` | W = 64 | 49,469 | +141.4 | +8.0 | +367.7 | +41.9 | 0 |
 | `slx_chk` | W = 64 | 85,045 | +32.2 | +3.1 | +617.4 | +29.2 | 0 |
 
 The proofs, with their engine, depth and wall-clock time as last run on the
