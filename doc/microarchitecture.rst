@@ -961,11 +961,10 @@ a placement density of 0.55, the other units at 30% and 0.40.
   threads and 11.8 GB, with 5,628, 490, 183, 7 and 0 violations per pass,
   where at 45% its first pass had left 7,268. Its setup slack at WC was
   +0.05 ps after global routing and +32.2 ps at signoff.
-- ``slx_ring`` took 39 minutes on five threads and 10.5 GB, ``slx_stage``
-  26 minutes on four threads and 6.9 GB, as did ``slx_cpa`` in 7.0 GB,
-  ``slx_dma`` 20 minutes on three
-  threads and 4.3 GB, and ``slx_key`` and ``slx_dbg`` 15 and 17 minutes on
-  one thread in 1.3 GB each.
+- ``slx_ring`` took 39 minutes on five threads and 10.5 GB, ``slx_stage`` 26
+  minutes on four threads and 6.9 GB, as did ``slx_cpa`` in 7.0 GB,
+  ``slx_dma`` 20 minutes on three threads and 4.3 GB, and ``slx_key`` and
+  ``slx_dbg`` 15 and 17 minutes on one thread in 1.3 GB each.
 - ``slx_dma`` ended 3.4 ps short of hold at BC with the 5 ps margin, on an
   input path from ``wr_data_i`` into the write data FIFO, and closed with
   10 ps.
