@@ -43,6 +43,8 @@ class slx_tb_key_plan;
   bit stale;  // present one more word in the cycle the result packet ends
   bit may_key_error;  // KEY_ERROR is accepted in place of status
   slx_tb_stale_hold_e stale_hold = STALE_NONE;  // final result word held for a stale word behind a low ready
+  int unsigned tail_words;  // final words held back until tail_edge
+  int unsigned tail_edge;  // edge after the request rose at which the first held-back word is presented
   slx_tb_key_request request;
 endclass
 
@@ -84,6 +86,7 @@ class slx_tb_key;
   bit aborting;  // a context abort is under way
   bit out_hold;  // result stream held with ready low
   bit hold_armed;  // hold the stream once the next result word is taken
+  int req_edge = -1;  // edge after the request rose at which it is taken, when not negative
 
   // PLANS AND REQUESTS
   slx_tb_key_plan plans[bit [31:0]][$];  // by handle, in request order
@@ -94,6 +97,8 @@ class slx_tb_key;
   int unsigned dropped;  // words sent since reset that the engine must drop
   int unsigned cut;  // requests open when reset came
   int unsigned withdrawn;
+  longint unsigned withdrawn_raised;  // edge at which the last withdrawn request rose
+  longint unsigned withdrawn_at;  // first edge with key_req_valid_o low after it
   int unsigned most_open;
   int unsigned stale_sent;  // stale words presented
   int unsigned stale_waited;  // stale words that stayed on the stream for a cycle or more
@@ -467,6 +472,8 @@ class slx_tb_key;
     if (req_held && vif.req_valid_q && vif.req_q != req_last) slx_tb_error("key request changed before ready");
     if (req_held && !vif.req_valid_q) begin
       withdrawn++;
+      withdrawn_raised = req_raised;
+      withdrawn_at = slx_tb_cycle;
       slx_tb_cover_note(COVER_KEY_WITHDRAW, aborting);
       if (!aborting && slx_tb_cycle - req_raised < timeout)
         slx_tb_error($sformatf("key request withdrawn after %0d cycles without an abort", slx_tb_cycle - req_raised));
@@ -505,10 +512,17 @@ class slx_tb_key;
     if (vif.req_fire_q) accept(vif.req_q);
   endfunction
 
+  function bit held_back(slx_tb_key_request request);
+    slx_tb_key_plan plan = request.plan;
+    return plan.tail_words != 0 && request.stream.size() <= plan.tail_words &&
+        slx_tb_cycle + 1 < request.raised + plan.tail_edge;
+  endfunction
+
   function void choose_word();
     int choices[$];
     foreach (open[i])
-    if (open[i] != null && open[i].stream.size() != 0 && open[i].due <= slx_tb_cycle) choices.push_back(i);
+    if (open[i] != null && open[i].stream.size() != 0 && open[i].due <= slx_tb_cycle && !held_back(open[i]))
+      choices.push_back(i);
     if (extra.size() != 0) choices.push_back(-1);
     if (choices.size() == 0 || rng.chance(in_gap)) return;
     begin
@@ -605,7 +619,8 @@ class slx_tb_key;
 
     // No request is taken while a word for a closed ID is on the stream, except
     // a stale word, which tests that the engine keeps the ID out of use.
-    vif.req_ready = !(in_driven && in_owner == null && !in_word.stale) && extra.size() == 0 && !rng.chance(req_stall);
+    vif.req_ready = !(in_driven && in_owner == null && !in_word.stale) && extra.size() == 0 &&
+        (req_edge >= 0 ? req_held && slx_tb_cycle + 1 >= req_raised + req_edge : !rng.chance(req_stall));
   endfunction
 
   task run();

@@ -32,6 +32,7 @@ class slx_tb_key_tests extends slx_tb_tests;
       "key_stale": test_key_stale();
       "key_halt_race": test_key_halt_race();
       "key_withdraw": test_key_withdraw();
+      "key_timeout_edge": test_key_timeout_edge();
       default: slx_tb_error($sformatf("unknown key test %s", name));
     endcase
     key.finish();
@@ -998,6 +999,8 @@ class slx_tb_key_tests extends slx_tb_tests;
     end
     env.finish();
   endtask
+
+  `include "slx_tb_key_edge.svh"
 
 endclass
 

@@ -42,7 +42,8 @@ class slx_tb_tests;
       "sustained": test_sustained();
       "debug_regs": test_debug_regs();
       "key_basic", "key_framing", "key_dropped", "key_timeout", "key_abort", "key_result_id", "key_reset_sweep",
-      "key_slverr", "key_ct", "key_debug", "key_stale", "key_halt_race", "key_withdraw": begin
+      "key_slverr", "key_ct", "key_debug", "key_stale", "key_halt_race", "key_withdraw",
+      "key_timeout_edge": begin
         slx_tb_key_tests key_tests = new(env, ctl, rng.next32());
         key_tests.run(name);
       end

@@ -282,6 +282,7 @@ SETS = {
     "key_stale": lambda rng, W: with_plain(rng, W, jobs_at(rng, W, 100, ct=0)),
     "key_halt_race": lambda rng, W: with_plain(rng, W, jobs_at(rng, W, 160, ct=0)),
     "key_withdraw": lambda rng, W: with_plain(rng, W, jobs_at(rng, W, 4, ct=0)),
+    "key_timeout_edge": lambda rng, W: with_plain(rng, W, jobs_at(rng, W, 24, ct=0)),
     "irq_race": lambda rng, W: random_jobs(rng, W, 80, ct=0),
     "irq_timeout": lambda rng, W: short_jobs(rng, W, 24),
     "irq_timeout_edit": lambda rng, W: short_jobs(rng, W, 48),
