@@ -130,6 +130,8 @@ Stale word held back by key_in_ready_o             key_stale_held    timeout and
 Halt performed at the secret dispatch cycle        key_halt_cycle    others halted, others free, refused halt
 Abort beside a stalled key result stream           key_abort_held    one packet held, both result slots of a core held
 Stale word against a request that needs its ID     key_stale_reuse   all IDs held on a stalled result stream, one freed a round
+Key words and request at the timeout deadline      key_timeout_edge  final word and last two words from -5 to +3 cycles, request
+                                                                     taken -2 to 0 cycles from the deadline, withdrawn after it
 Zeroization after secret jobs                      zeroize           DONE, zero operand, not invertible, key error, aborted
                                                                      staged and in the core, beside a halted public job
 Interrupt coalescing by count and timeout          irq               count 0 and 1, timeout 0, count first, timer first,
@@ -458,6 +460,39 @@ The debug window reads a core only while it is halted in ITER, so it does
 not show an idle core after a secret job. We also read the next public job,
 halted before its first update, whose state must equal its start state
 exactly. That job is held on the core of the secret job in every round.
+
+``key_timeout_edge`` runs one secret job at a time under a KEY_TIMEOUT of
+200 and places its key words on chosen edges around the deadline
+``D = r + KEY_TIMEOUT``. No other key word and no public job is in the
+engine, so no operand beat holds the word buffer, and every word is expected
+to leave it in the cycle after its handshake. The key manager model holds the
+result stream until every word has been taken, and the test fails if a word
+is not taken on its planned edge.
+
+- In the first sweep only the final word is held back, and in the second the
+  last two words are taken back to back. The final word is taken from
+  ``D - 5`` to ``D + 3``. Taken by ``D - 2``, it must end the request served,
+  with the result of the reference model in the packet and a DONE record.
+  Taken from ``D - 1`` on, it must end the job with KEY_ERROR, a one-word
+  status-only packet and an untouched result area.
+- KEY_DROPPED is read before and after each job. For a request that timed
+  out it must rise by one for the final word and by one for every other word
+  taken in cycle ``D`` or later.
+- The third sweep holds ``key_req_ready_i`` low up to the cycle before
+  ``D + e`` for a job that gets no words. For ``e`` from -2 to 0 the request
+  must be taken in cycle ``D + e`` and end with KEY_ERROR and its packet. For
+  ``e`` of 1 and 2 it must be withdrawn with no packet, and the first cycle
+  with ``key_req_valid_o`` low must be ``D + 1``.
+
+The specification does not say whether a word other than the final one is
+dropped when it could leave the buffer only in cycle ``D``. In the trial with
+the last two words taken in ``D - 1`` and ``D`` the test therefore accepts a
+rise of KEY_DROPPED by one or two. It rose by two with one core and with two.
+The buffer hold by operand beats of a public job on the same core is not
+swept. The specification ties the hold to the cycle in which the staging
+unit takes a beat, and it gives no fixed distance from the R handshake at the
+memory port to that cycle, so the testbench cannot place a hold on a chosen
+cycle.
 
 ``dv/top/tests.list`` holds one run per line as the test name, the build
 width and, for ``reorder``, the least number of cores. Every line runs with
