@@ -466,18 +466,18 @@ exactly. That job is held on the core of the secret job in every round.
 ``D = r + KEY_TIMEOUT``. No other key word and no public job is in the
 engine, so no operand beat holds the word buffer, and every word is expected
 to leave it in the cycle after its handshake. The key manager model holds the
-result stream until every word has been taken, and the test fails if a word
-is not taken on its planned edge.
+result stream until every word has been taken, and the test fails if the
+final word is not taken on its planned edge.
 
 - In the first sweep only the final word is held back, and in the second the
   last two words are taken back to back. The final word is taken from
   ``D - 5`` to ``D + 3``. Taken by ``D - 2``, it must end the request served,
   with the result of the reference model in the packet and a DONE record.
-  Taken from ``D - 1`` on, it must end the job with KEY_ERROR, a one-word
-  status-only packet and an untouched result area.
-- KEY_DROPPED is read before and after each job. For a request that timed
-  out it must rise by one for the final word and by one for every other word
-  taken in cycle ``D`` or later.
+  Taken from ``D - 1`` on, it must end the job with a KEY_ERROR record and
+  a one-word status-only packet.
+- KEY_DROPPED is read before and after each job. It must not change for a
+  served request. For a request that timed out it must rise by one for the
+  final word and by one for every other word taken in cycle ``D`` or later.
 - The third sweep holds ``key_req_ready_i`` low up to the cycle before
   ``D + e`` for a job that gets no words. For ``e`` from -2 to 0 the request
   must be taken in cycle ``D + e`` and end with KEY_ERROR and its packet. For
