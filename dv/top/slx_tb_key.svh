@@ -44,7 +44,7 @@ class slx_tb_key_plan;
   bit may_key_error;  // KEY_ERROR is accepted in place of status
   slx_tb_stale_hold_e stale_hold = STALE_NONE;  // final result word held for a stale word behind a low ready
   int unsigned tail_words;  // final words held back until tail_edge
-  int unsigned tail_edge;  // edge after the request rose at which the first held-back word is presented
+  int unsigned tail_edge;  // edge, counted from the rise of the request, from which the held-back words can be taken
   slx_tb_key_request request;
 endclass
 
@@ -86,7 +86,7 @@ class slx_tb_key;
   bit aborting;  // a context abort is under way
   bit out_hold;  // result stream held with ready low
   bit hold_armed;  // hold the stream once the next result word is taken
-  int req_edge = -1;  // edge after the request rose at which it is taken, when not negative
+  int req_edge = -1;  // edge, counted from the rise of a request, at which it is taken, when not negative
 
   // PLANS AND REQUESTS
   slx_tb_key_plan plans[bit [31:0]][$];  // by handle, in request order
