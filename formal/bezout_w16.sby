@@ -7,7 +7,7 @@ depth 1
 timeout 2400
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -D SLX_FV_AFTER -D SLX_FV_IDENTITY=1'b0 -D SLX_FV_TERMINATION=1'b0 -D SLX_FV_MN=1'b0 -I . slx_pkg.sv slx_core_pkg.sv slx_csa.sv slx_red_bezout.sv slx_red.sv slx_ctl.sv slx_fv_red_props.sv slx_fv_ctl_props.sv slx_fv_red_bind.sv slx_fv_loop.sv --top slx_fv_loop -G W=16
