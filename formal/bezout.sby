@@ -52,7 +52,7 @@ shift2: abc bmc3
 shift3: abc bmc3
 sum: abc bmc3
 diff: abc bmc3
-run8: smtbmc yices
+run8: smtbmc bitwuzla
 hold8: smtbmc yices
 
 [script]
