@@ -43,9 +43,9 @@ Proofs not closed
 
 ``make formal`` runs the z3 ring step and the proof files listed in the
 test plan. It is not part of ``make ci``, because the constant-time proof
-takes up to 37 minutes per task and the wide Bezout run proofs 40 minutes
-each. ``make formal-ci`` runs the ring step and the shift, zero-detect,
-algebra, ``ctl_upset`` and bounded ordering proofs in ``make ci``.
+takes up to 37 minutes per task. ``make formal-ci`` runs the ring step and
+the shift, zero-detect, algebra, ``ctl_upset`` and bounded ordering proofs
+in ``make ci``.
 
 - No proof asserts the Bezout identities on every cycle directly. They are
   closed by the chain of links in the test plan, at W = 8 for the links that
@@ -53,9 +53,8 @@ algebra, ``ctl_upset`` and bounded ordering proofs in ``make ci``.
   ``ring_step``. The per-line rules of the step tasks and the rule table of
   ``ring_step`` agree by reading, and no tool compares them. Asserting the
   identities on every cycle did not close in runs of up to 6 minutes.
-- ``check:formal_bezout_w12`` and ``check:formal_bezout_w16``: the run proof
-  passed its base case at W = 12 and 16, and its induction step was still
-  undecided when the 40-minute limit stopped it.
+- At W = 12 and 16 only the run proof reads the RTL. It passes there, but
+  with m and n cut, so the chain of links is not closed at those widths.
 - Termination is bounded (depth 20) and only at W = 8. It passed on the
   final RTL in 1,682 s. The constant-time proof is bounded at depth 104 and
   only at W = 8, takes the arithmetic flags from the other proofs, and does
