@@ -48,13 +48,13 @@ the shift, zero-detect, algebra, ``ctl_upset`` and bounded ordering proofs
 in ``make ci``.
 
 - No proof asserts the Bezout identities on every cycle directly. They are
-  closed by the chain of links in the test plan, at W = 8 for the links that
-  read the RTL and at every W for the start, ring and exact-division links of
-  ``ring_step``. The per-line rules of the step tasks and the rule table of
-  ``ring_step`` agree by reading, and no tool compares them. Asserting the
-  identities on every cycle did not close in runs of up to 6 minutes.
-- At W = 12 and 16 only the run proof reads the RTL. It passes there, but
-  with m and n cut, so the chain of links is not closed at those widths.
+  closed by the chain of links in the test plan, at W = 8, 12 and 16 for the
+  links that read the RTL and at every W for the start, ring and
+  exact-division links of ``ring_step``. The per-line rules of the step
+  tasks and the rule table of ``ring_step`` agree by reading, and no tool
+  compares them. Asserting the identities on every cycle did not close in
+  runs of up to 6 minutes with yices, nor in 10 minutes with bitwuzla at
+  W = 8.
 - Termination is bounded (depth 20) and only at W = 8. It passed on the
   final RTL in 1,682 s. The constant-time proof is bounded at depth 104 and
   only at W = 8, takes the arithmetic flags from the other proofs, and does

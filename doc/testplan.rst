@@ -835,12 +835,18 @@ bezout run8                 Every select is an exact update rule for a,   smtbmc
                             bounds and normal form hold (W = 8)           1-induction
 bezout hold8                After the zero only holds follow and every    smtbmc yices,   unbounded    under 1 min   PASS
                             value stays (W = 8)                           2-induction
-bezout_w12                  run8 at W = 12                                smtbmc          unbounded    67 s          PASS
+bezout_w12 load to diff     load to diff at W = 12                        abc bmc3        2, complete  6 min         PASS
+bezout_w12 run              run8 at W = 12                                smtbmc          unbounded    64 s          PASS
                                                                           bitwuzla,
                                                                           1-induction
-bezout_w16                  run8 at W = 16                                smtbmc          unbounded    86 s          PASS
+bezout_w12 hold             hold8 at W = 12                               smtbmc yices,   unbounded    under 1 min   PASS
+                                                                          2-induction
+bezout_w16 load to diff     load to diff at W = 16                        abc bmc3        2, complete  10 min        PASS
+bezout_w16 run              run8 at W = 16                                smtbmc          unbounded    101 s         PASS
                                                                           bitwuzla,
                                                                           1-induction
+bezout_w16 hold             hold8 at W = 16                               smtbmc yices,   unbounded    under 1 min   PASS
+                                                                          2-induction
 termination case0 to case7  a or b is zero within N_ct(8) = 14 updates,   abc bmc3        20           2 to 5 min    PASS
                             with no hold before it (W = 8)                                             per case
 ctl_upset                   The op register stays one-hot, delta keeps    smtbmc yices,   unbounded    1 s           PASS
@@ -858,45 +864,46 @@ function of the op in flight that ``slx_ctl`` computes, the k tables follow
 b0, and the run window follows the load. With these, a state that meets the
 bounds and holds an exact rule leads to a state that does again.
 
-The same invariants make the run proof inductive at W = 12 and 16, and no
-helper is added there. Its base case is decided at once, and nearly all of
-the time goes into the one query of the induction step. We run that query
-with bitwuzla because yices took 207 s, 327 s and 394 s on the same models at
-W = 8, 12 and 16, and boolector had not decided it at W = 16 after 10
-minutes. The times in the table come from ``JOBS=1 taskset -c 7
-scripts/formal.sh bezout`` (likewise ``bezout_w12`` and ``bezout_w16``), and
-the whole ``bezout`` file took 146 s. As a check of the harness, a copy of
-``slx_red_bezout`` that shifts b0 by one place instead of two for the
-multiple 4*b0 fails Step in the W = 12 induction step within 4 s.
+The files ``bezout_w12`` and ``bezout_w16`` hold the tasks of ``bezout`` at
+W = 12 and 16, with run8 and hold8 named run and hold. The same invariants
+make the run proof inductive there, and no helper is added. Its base case is
+decided at once, and nearly all of its time goes into the one query of the
+induction step. We run that query with bitwuzla because yices took 207 s,
+327 s and 394 s on the same models at W = 8, 12 and 16, and boolector had
+not decided it at W = 16 after 10 minutes. The times in the table come from
+``JOBS=1 taskset -c 7 scripts/formal.sh bezout`` (likewise ``bezout_w12`` and
+``bezout_w16``), and the three files took 146 s, 465 s and 753 s. As a check
+of the harness, a copy of ``slx_red_bezout`` that shifts b0 by one place
+instead of two for the multiple 4*b0 fails Step in the W = 12 induction step
+within 4 s.
 
 Bezout identities
 ~~~~~~~~~~~~~~~~~
 
 No single proof asserts u*a0 + m*b0 = a and y*a0 + n*b0 = b on every cycle,
-because that did not close (see the known issues). At W = 8 the identities
-follow by induction over the run from these links, each proved by a solver:
+because that did not close (see the known issues). At W = 8, 12 and 16 the
+identities follow by induction over the run from these links, each proved by
+a solver:
 
 =========  ==============================================================  ==================  =========
 Link       What it proves                                                  Proof               W
 =========  ==============================================================  ==================  =========
-Load       The INIT load gives a = a0, b = b0, u = n = 1 and m = y = 0      bezout load         8
+Load       The INIT load gives a = a0, b = b0, u = n = 1 and m = y = 0      bezout load         8, 12, 16
 Start      That state meets both identities                                ring_step start     every W
-Select     Every select that ``slx_ctl`` issues in the run is one of the   bezout run8,        8, 12, 16
-           44 update rules, with exact division of a or b and of u or y,   bezout_w12,
-           and a, b, u and y stay within the bounds                        bezout_w16
+Select     Every select that ``slx_ctl`` issues in the run is one of the   bezout run8         8, 12, 16
+           44 update rules, with exact division of a or b and of u or y,
+           and a, b, u and y stay within the bounds
 Exact      The matching division of m or n is then exact                   algebra, ring_step  every W
                                                                            exact
-Values     From any state within the bounds, a select with exact           bezout shift1 to    8
+Values     From any state within the bounds, a select with exact           bezout shift1 to    8, 12, 16
            divisions gives that rule's six values, again within the        diff
            bounds
 Ring       Each rule keeps both identities                                 ring_step ring      every W
-Hold       After the zero only holds follow and the values stay            bezout hold8        8
+Hold       After the zero only holds follow and the values stay            bezout hold8        8, 12, 16
 =========  ==============================================================  ==================  =========
 
-The run proof also covers the Load, Values and Hold links for a, b, u and y,
-because it asserts the start state, every step and the holds after the zero
-for them. At W = 12 and 16 it is the only proof that reads the RTL, and m and
-n are cut in it, so the chain is closed only at W = 8.
+The proofs named are those of ``bezout``, and their copies in ``bezout_w12``
+and ``bezout_w16`` give the links at W = 12 and 16.
 
 The ring and exact queries are over unbounded integers. For the exact
 queries the quotient of m or n is given as a term, split on b0 mod 4, because

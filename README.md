@@ -168,7 +168,7 @@ unless its row says otherwise.
 | Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 100.00% (603 of 603), and 182 of 182 named points | `make faults` |
 | Same at W = 64 | at least 99% | 100.00% (283 of 283), and 176 of 176 named points | `make faults` |
 | Mutants: one-line RTL faults drawn across the units, each caught by its test or proved equivalent, at most two waived | every row caught or proved, at most 2 waived | 54 rows: 50 caught, m01, m04, m06 and m22 proved equivalent by SymbiYosys miters that `make ci` reruns, none waived | `make ci` (`make mutants`, `make mutant-proofs`) |
-| The two Bezout invariants of the core on every cycle, W = 8 to 16 | proved | closed at W = 8 by the chain of load, step, run, hold and ring-step proofs in the test plan (the `bezout` file passed in 146 s), not by one proof. The run proof also passes at W = 12 and 16 (67 s and 86 s), with m and n cut, so the chain is not closed at those widths | `make formal` |
+| The two Bezout invariants of the core on every cycle, W = 8 to 16 | proved | closed at W = 8, 12 and 16 by the chain of load, step, run, hold and ring-step proofs in the test plan (the `bezout`, `bezout_w12` and `bezout_w16` files passed in 146 s, 465 s and 753 s), not by one proof | `make formal` |
 | Shift and zero-detect lemmas against plain arithmetic, W = 8 | proved | PASS | `make ci` (`make formal-ci`) |
 | Exactly-once, in-order records per context, two contexts, small rings (`order_cpl`, `order_ring`) | proved, depth stated | PASS, bounded at depth 13 and 16; the unbounded `order_pdr` runs timed out undecided | `make ci` (`make formal-ci`), `make formal` |
 | Abort ends within a bound, same harness | proved, depth stated | PASS, unbounded by k-induction (`order_abort`): 43 cycles with the harness read DMA (depth 45, 1,328 s) and 27 cycles with a one-cycle read DMA (depth 29, 734 s), which fails when set to 26 | `make formal` |
