@@ -52,11 +52,10 @@ the canonical inverse, followed by an in-order completion record.
   every secret job in a fixed number of cycles.
 
 This is not a release. Every feature is built, and every target of the
-requirements is met apart from three. The layouts of `slx_dma`, `slx_ring`,
+requirements is met apart from two. The layouts of `slx_dma`, `slx_ring`,
 `slx_stage` and `slx_cpa` have not been repeated on the final flow
-configuration, `slx_cpl` misses hold at BC by 0.5 ps, and the run proof of
-the Bezout identities at W = 12 and 16 is undecided. `doc/known_issues.rst` lists everything that is
-missing or failing.
+configuration, and `slx_cpl` misses hold at BC by 0.5 ps.
+`doc/known_issues.rst` lists everything that is missing or failing.
 
 ## Layout
 
