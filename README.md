@@ -52,10 +52,9 @@ the canonical inverse, followed by an in-order completion record.
   every secret job in a fixed number of cycles.
 
 This is not a release. Every feature is built, and every target of the
-requirements is met apart from the run proof of the Bezout identities at
-W = 12 and 16, which is undecided. Every unit lays out clean on the final
-RTL with `make pnr`, but `slx_cpl` closed only in its third finished run,
-one more than the release rules allow, so release 1.0 is not declared.
+requirements is met. Every unit lays out clean on the final RTL with `make
+pnr`, but `slx_cpl` closed only in its third finished run, one more than
+the release rules allow, so release 1.0 is not declared.
 `doc/known_issues.rst` lists everything that is missing or failing.
 
 ## Layout
@@ -167,7 +166,7 @@ unless its row says otherwise.
 | Worst setup slack, `slx_core` W = 128 with the Bezout variables as black boxes (65,912 cells), slow corner, before placement | at least 0 | +112.6 ps, no failing endpoint | `make synth` |
 | Layout, every unit at its `make pnr` size: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | met by every unit in the table below, `slx_cpl` in its third run | `make pnr` |
 | Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` (`scripts/gate.sh`) |
-| Proofs at W = 8 to 16 | proved, bounded proofs with their depth | every proof of the table below passes apart from the run proof at W = 12 and 16 and `order_pdr`, which are undecided | `make formal`, `make formal-ci` |
+| Proofs at W = 8 to 16 | proved, bounded proofs with their depth | every proof of the table below passes apart from `order_pdr`, an unbounded attempt beside the bounded and k-induction ordering proofs, which is undecided. The two Bezout invariants are closed at W = 8, 12 and 16 by the chain of load, step, run, hold and ring-step proofs in the test plan, not by one proof | `make formal`, `make formal-ci` |
 | Abort of a context at the top level, counted from the accepted CTX_CTRL.abort write, with other contexts' jobs running, fetched ahead, halted, stalled on the key port or flooding the completion path | within C + k*L of the interface specification | ABORT_ROW | `make ci` (`make test`) |
 | Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | COVERAGE_ROW | `make ci` (`make coverage`) |
 | Covergroup bins of the unit, core and top-level testbenches and RTL cover properties | every bin hit or excluded | BINS_ROW | `make ci` (`make coverage`) |
@@ -194,7 +193,7 @@ tap, fill and hold buffer cells):
 | `slx_chk` | W = 64 | 85,045 | +32.2 | +3.1 | +617.4 | +29.2 | 0 |
 
 The proofs, with their engine, depth and wall-clock time as last run on the
-final RTL (`make formal-ci` runs the first seven and `order_cpl` and
+final RTL (`make formal-ci` runs the first five and `order_cpl` and
 `order_ring` in `make ci`):
 
 | Proof | Property | Engine | Depth | Time | Result |
@@ -204,10 +203,11 @@ final RTL (`make formal-ci` runs the first seven and `order_cpl` and
 | `zero` | carry-free zero flag equals value = 0, W = 8, 12, 16 | smtbmc yices | 2, complete | 20 s | PASS |
 | `algebra` | exact division of a and u + k*b0 gives exact division of m - k*a0 | smtbmc yices | 1, complete | 2 s | PASS |
 | `ctl_upset` | the upset flag of `slx_ctl` stays clear for any input, W = 8 | smtbmc yices, 2-induction | unbounded | 1 s | PASS |
-| `bezout` load to diff | INIT gives the start state, each exact rule gives its values, W = 8 | abc bmc3 | 2, complete | 10 min | PASS |
-| `bezout` run8 | every select is an exact update rule and the state takes it, W = 8 | smtbmc yices, 1-induction | unbounded | 21 min | PASS |
+| `bezout` load to diff | INIT gives the start state, each exact rule gives its values, W = 8 | abc bmc3 | 2, complete | under 2 min | PASS |
+| `bezout` run8 | every select is an exact update rule and the state takes it, W = 8 | smtbmc bitwuzla, 1-induction | unbounded | 28 s | PASS |
 | `bezout` hold8 | after the zero only holds follow, W = 8 | smtbmc yices, 2-induction | unbounded | under 1 min | PASS |
-| `bezout_w12`, `bezout_w16` | run8 at W = 12 and 16 | smtbmc yices, 1-induction | unbounded | 40 min limit | BEZOUT_WIDE |
+| `bezout_w12` | the `bezout` tasks at W = 12 (run by bitwuzla) | abc bmc3, smtbmc | 2, complete, and unbounded | 465 s (run 64 s) | PASS |
+| `bezout_w16` | the `bezout` tasks at W = 16 (run by bitwuzla) | abc bmc3, smtbmc | 2, complete, and unbounded | 753 s (run 101 s) | PASS |
 | `termination` | a or b is zero within N_ct(8) = 14 updates, W = 8 | abc bmc3 | 20 | 1,682 s | PASS |
 | `ct` | two cores in constant-time mode on different operands take, finish and release in the same cycles, W = 8 | abc bmc3 | 104 | 2,190 s (valid), 1,780 s (errors) | PASS |
 | `order_cpl` | exactly-once, in-order records of `slx_cpl_reorder`, two contexts | abc bmc3 | 13 | 37 s | PASS |
