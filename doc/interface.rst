@@ -140,8 +140,9 @@ the key manager must not rely on when it is high.
   ``key_in_valid_i`` high, in the cycle before.
 - A request whose words all arrive without ``error`` and with ``last`` on
   the final word only is served. Accepted words wait in a two-word buffer,
-  which passes them on in order, at most one per cycle and at the earliest
-  in the cycle after their handshake. It holds its oldest word in every
+  which passes them on in order, at most one per cycle. A word leaves in
+  the first cycle after its handshake in which no older word is waiting and
+  the buffer does not hold it. The buffer holds its oldest word in every
   cycle in which the staging unit of that word's core takes an operand beat
   from memory. A served request ends in the cycle in which its final word
   leaves this buffer, before its result packet. From then on it no longer
@@ -185,8 +186,9 @@ Errors, timeout and abort
   ``last``, or when it times out. Only the job that owns the ID is affected.
 - A request times out in cycle ``r + KEY_TIMEOUT``, where ``r`` is the first
   cycle with ``key_req_valid_o`` high, unless its final word has left the
-  word buffer by cycle ``r + KEY_TIMEOUT - 1``. The final word and any other
-  word of the request still in the buffer are then dropped and counted. A
+  word buffer by cycle ``r + KEY_TIMEOUT - 1``. Every word of the request
+  that has not left the buffer by that cycle, the final word included, and
+  every word taken later is then dropped and counted. A
   final word accepted in the last cycles before the timeout can therefore
   still end the request with KEY_ERROR.
 - An abort of the owning context ends an open request at once, and the job

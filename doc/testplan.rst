@@ -479,17 +479,14 @@ final word is not taken on its planned edge.
   a one-word status-only packet.
 - KEY_DROPPED is read before and after each job. It must not change for a
   served request. For a request that timed out it must rise by one for the
-  final word and by one for every other word taken in cycle ``D`` or later.
+  final word and by one for every other word taken in cycle ``D - 1`` or
+  later, because such a word cannot have left the buffer by ``D - 1``.
 - The third sweep holds ``key_req_ready_i`` low up to the cycle before
   ``D + e`` for a job that gets no words. For ``e`` from -2 to 0 the request
   must be taken in cycle ``D + e`` and end with KEY_ERROR and its packet. For
   ``e`` of 1 and 2 it must be withdrawn with no packet, and the first cycle
   with ``key_req_valid_o`` low must be ``D + 1``.
 
-The specification does not say whether a word other than the final one is
-dropped when it could leave the buffer only in cycle ``D``. In the trial with
-the last two words taken in ``D - 1`` and ``D`` the test therefore accepts a
-rise of KEY_DROPPED by one or two. It rose by two with one core and with two.
 The buffer hold by operand beats of a public job on the same core is not
 swept. The specification ties the hold to the cycle in which the staging
 unit takes a beat, and it gives no fixed distance from the R handshake at the

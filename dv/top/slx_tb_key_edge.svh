@@ -1,7 +1,6 @@
   // KEY REQUESTS AT THE TIMEOUT EDGE
   localparam int unsigned EdgeTimeout = 200;  // KEY_TIMEOUT of the edge sweeps
 
-  int unsigned edge_open_trials;  // trials with a word that can leave the buffer only in the timeout cycle
 
   // The last tail words of one secret job are taken back to back, the final one
   // offset edges from the deadline r + KEY_TIMEOUT. The result stream is held
@@ -41,13 +40,11 @@
     if (final_offset != offset)
       slx_tb_error($sformatf("%s: final word taken at %0d from the deadline", plan.job.describe(), final_offset));
     served = final_offset <= -2;
+    // a word taken in the cycle before the deadline cannot have left the buffer by then
     least = served ? 0 : 1;
-    most = least;
     if (!served)
-      for (int unsigned i = 0; i + 1 < total; i++) begin
-        if (request.in_cycles[i] >= deadline) least++;
-        if (request.in_cycles[i] + 1 >= deadline) most++;
-      end
+      for (int unsigned i = 0; i + 1 < total; i++) if (request.in_cycles[i] + 1 >= deadline) least++;
+    most = least;
     if (!served) begin
       outcome = "KEY_ERROR";
       plan.status = ST_KEY_ERROR;
@@ -67,10 +64,6 @@
                    least,
                    most == least ? "" : $sformatf(" to %0d", most)
                    ));
-    if (most != least) begin
-      edge_open_trials++;
-      outcome = {outcome, ", a word could leave in the timeout cycle"};
-    end
     key.dropped += rise;
     slx_tb_note($sformatf(
                 "key_timeout_edge: last %0d words, final one taken at %0d, KEY_DROPPED +%0d, %s",
@@ -141,7 +134,5 @@
     // request handshake
     for (int offset = -2; offset <= 2; offset++) edge_request_trial(offset);
 
-    slx_tb_note($sformatf("key_timeout_edge: %0d trials had a word that could leave in the timeout cycle",
-                          edge_open_trials));
     env.finish();
   endtask
