@@ -139,10 +139,7 @@ Weaknesses
 - ``key_timeout_edge`` moves key words across the KEY_TIMEOUT deadline only
   while the word buffer is free. A hold by an operand beat of a public job on
   the same core cannot be placed on a chosen cycle from the ports, so a
-  final word held across the deadline by such a beat is not tested. The
-  specification also leaves open whether a word other than the final one is
-  dropped and counted when it could leave the buffer only in the timeout
-  cycle, and the test accepts both.
+  final word held across the deadline by such a beat is not tested.
 - A key manager that breaks the key port rules can have a word taken as a
   word of another request with the same ID, and a key word that arrives in
   the cycle of its request's handshake is dropped.

@@ -51,10 +51,13 @@ the canonical inverse, followed by an in-order completion record.
   each way. The core, the staging slot and the result slot are cleared after
   every secret job in a fixed number of cycles.
 
-This is not a release. Every feature is built, and every target of the
-requirements is met. Every unit lays out clean on the final RTL with `make
-pnr`, but `slx_cpl` closed only in its third finished run, one more than
-the release rules allow, so release 1.0 is not declared.
+This is not a release. Every feature is built, and every numeric target
+of the requirements is met. Every unit lays out clean on the final RTL with
+`make pnr`, but `slx_cpl` closed only in its third finished run, one more
+than the release rules allow, so release 1.0 is not declared. A key manager
+that stops taking result words can stop public jobs on the cores that hold
+its results, so the rule that no input touches another context is not met
+for that input.
 `doc/known_issues.rst` lists everything that is missing or failing.
 
 ## Layout
