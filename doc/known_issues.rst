@@ -13,8 +13,10 @@ Release 1.0 is not declared. Every unit now lays out clean with ``make
 pnr`` on the final RTL and the committed ``syn/config.mk``, but
 ``slx_cpl`` closed only in its third finished run, and the release rules
 allow two finished runs per unit. The two counted runs missed hold at BC,
-at best by 0.5 ps. Nothing else that is listed here is known to corrupt a
-result or hang the engine.
+at best by 0.5 ps. Nothing listed here is known to corrupt a result. A key
+manager that never takes a result word again stops the cores that hold its
+results (see the weaknesses), and nothing else is known to hang the
+engine.
 
 Layout
 ------
