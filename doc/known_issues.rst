@@ -64,14 +64,12 @@ in ``make ci``.
   one-cycle read DMA. Only the 27-cycle bound was shown to fail one cycle
   lower. Its longest abort reachable from reset may be a cycle shorter than
   26, because the induction step may start with all 16 beats due at once.
-- ``check:formal_order_pdr``: both tasks time out undecided (the cpl task
-  after 30 minutes with 3 of 13 assertions proved, the ring task after 45
-  minutes with 27 of 56). Those runs asserted an older abort bound of 37
-  cycles, which was too short. The ring task now asserts the 43-cycle bound
-  that ``read2`` of ``order_abort`` proves on the same harness. With that
-  bound it has only been run for 4 minutes, on one core, to check that it
-  starts, and it proved 27 of its 56 assertions there, none of them
-  AbortEnds, PopInOrder or PopReserved.
+- ``check:formal_order_pdr``: the ``cpl`` task passes unbounded (every
+  ordering property of ``slx_cpl_reorder``, 1,033 s), and the ``ring`` task
+  times out undecided at its 30-minute limit with 27 of its 56 assertions
+  proved, none of them AbortEnds, PopInOrder or PopReserved. The ring task
+  asserts the 43-cycle abort bound that ``read2`` of ``order_abort`` proves
+  on the same harness. So ``order_ring`` is unbounded only for AbortEnds.
 - The abort bound ``C + k*L`` of the interface specification is worked
   out by reading ``slx_ring``, ``slx_stage``, ``slx_cpl`` and ``slx_dma``.
   It is loose by design and is not proved. The abort tests end far inside

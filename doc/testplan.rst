@@ -1240,7 +1240,8 @@ Proof file       Engine            Depth   Result                          Targe
 order_cpl        abc bmc3          13      PASS in 37 s, both tasks        ``formal-ci``
 order_ring       smtbmc yices      16      PASS in 7 s                     ``formal-ci``
 order_abort      smtbmc yices      29, 45  PASS in 2,585 s and 1,753 s     ``formal``
-order_pdr        abc pdr           none    TIMEOUT, see known issues       ``formal``
+order_pdr        abc pdr           none    cpl PASS in 1,033 s, ring       ``formal``
+                                           TIMEOUT (see known issues)
 ===============  ================  ======  ==============================  ===============
 
 ``order_pdr`` runs ``abc pdr`` on the ``order_cpl`` harness (task ``cpl``)

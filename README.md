@@ -169,7 +169,7 @@ unless its row says otherwise.
 | Worst setup slack, `slx_core` W = 128 with the Bezout variables as black boxes (65,912 cells), slow corner, before placement | at least 0 | +112.6 ps, no failing endpoint | `make synth` |
 | Layout, every unit at its `make pnr` size: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | met by every unit in the table below, `slx_cpl` in its third run | `make pnr` |
 | Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` (`scripts/gate.sh`) |
-| Proofs at W = 8 to 16 | proved, bounded proofs with their depth | every proof of the table below passes apart from `order_pdr`, an unbounded attempt beside the bounded and k-induction ordering proofs, which is undecided. The two Bezout invariants are closed at W = 8, 12 and 16 by the chain of load, step, run, hold and ring-step proofs in the test plan, not by one proof | `make formal`, `make formal-ci` |
+| Proofs at W = 8 to 16 | proved, bounded proofs with their depth | every proof of the table below passes apart from the `ring` task of `order_pdr`, an unbounded attempt beside the bounded and k-induction ordering proofs, which is undecided. The two Bezout invariants are closed at W = 8, 12 and 16 by the chain of load, step, run, hold and ring-step proofs in the test plan, not by one proof | `make formal`, `make formal-ci` |
 | Abort of a context at the top level, counted from the accepted CTX_CTRL.abort write, with other contexts' jobs running, fetched ahead, halted, stalled on the key port or flooding the completion path | within C + k*L of the interface specification | ABORT_ROW | `make ci` (`make test`) |
 | Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | COVERAGE_ROW | `make ci` (`make coverage`) |
 | Covergroup bins of the unit, core and top-level testbenches and RTL cover properties | every bin hit or excluded | BINS_ROW | `make ci` (`make coverage`) |
@@ -216,7 +216,7 @@ final RTL (`make formal-ci` runs the first five and `order_cpl` and
 | `order_cpl` | exactly-once, in-order records of `slx_cpl_reorder`, two contexts | abc bmc3 | 13 | 37 s | PASS |
 | `order_ring` | exactly-once, in-order dispatch and records of `slx_ring`, two contexts, small rings | smtbmc yices | 16 | 7 s | PASS |
 | `order_abort` | AbortEnds on the `order_ring` harness, 27 cycles (one-cycle read DMA) and 43 cycles | smtbmc yices, k-induction | 29, 45 | 2,585 s and 1,753 s | PASS |
-| `order_pdr` | `order_cpl` and `order_ring` properties unbounded | abc pdr | none | 30 min limit per task | undecided |
+| `order_pdr` | `order_cpl` and `order_ring` properties unbounded | abc pdr | none | 1,033 s (cpl), 30 min limit (ring) | PASS (cpl), undecided (ring) |
 
 The constant-time bound study (`make nct`) runs every pair exhaustively up to
 w = 8 in its quick form and to w = 12 in full, and an annealing search at 16
