@@ -58,7 +58,9 @@ in ``make ci``.
   ``slx_ring`` and the whole ``slx_cpl`` together. The result slots, the
   write path and the notice that ``slx_cpl`` returns to the ring are free
   inputs there.
-- ``order_cpl`` (depth 13) and ``order_ring`` (depth 16) are bounded.
+- ``order_ring`` (depth 16) is bounded, and ``order_cpl`` (depth 13) is
+  bounded in ``make ci`` and unbounded only in the ``cpl`` task of
+  ``order_pdr``.
   AbortEnds is proved unbounded by ``order_abort`` (k-induction with helper
   invariants) with 43 cycles on the ``order_ring`` harness and 27 with a
   one-cycle read DMA. Only the 27-cycle bound was shown to fail one cycle
