@@ -917,7 +917,7 @@ Lines of ``rtl/``                  1,454 of 1,472       90%
                                    (98.8%)
 Branches of ``rtl/``               1,121 of 1,152       90%
                                    (97.3%)
-Covergroup bins and RTL cover      493 of 493, and 2    all
+Covergroup bins and RTL cover      495 of 495, and 2    all
 properties                         excluded
 =================================  ===================  ======
 

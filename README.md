@@ -85,7 +85,7 @@ is installed. `.ci/run` installs ccache if it is missing.
 `make ci` must finish within 60 minutes on two cores. `.ci/run` on a
 clean clone of the final RTL and tests with an empty HOME, pinned to two
 cores of an otherwise idle 8-core machine (`taskset -c 0,1`, so `JOBS` is
-2), passed 419 checks and failed none in 38 minutes (2,267 s).
+2), passed 435 checks and failed none in 37 minutes (2,205 s).
 `JOBS` defaults to the number of cores that `nproc` reports. Every check
 writes its elapsed seconds to `build/times.txt`. The Verilator C++ builds go
 through ccache with the cache in `build/ccache`, so the runtime library and
@@ -170,11 +170,11 @@ unless its row says otherwise.
 | Layout, every unit at its `make pnr` size: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | met by every unit in the table below, `slx_cpl` in its third run | `make pnr` |
 | Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` (`scripts/gate.sh`) |
 | Proofs at W = 8 to 16 | proved, bounded proofs with their depth | every proof of the table below passes apart from the `ring` task of `order_pdr`, an unbounded attempt beside the bounded and k-induction ordering proofs, which is undecided. The two Bezout invariants are closed at W = 8, 12 and 16 by the chain of load, step, run, hold and ring-step proofs in the test plan, not by one proof | `make formal`, `make formal-ci` |
-| Abort of a context at the top level, counted from the accepted CTX_CTRL.abort write, with other contexts' jobs running, fetched ahead, halted, stalled on the key port or flooding the completion path | within C + k*L of the interface specification | ABORT_ROW | `make ci` (`make test`) |
-| Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | COVERAGE_ROW | `make ci` (`make coverage`) |
-| Covergroup bins of the unit, core and top-level testbenches and RTL cover properties | every bin hit or excluded | BINS_ROW | `make ci` (`make coverage`) |
+| Abort of a context at the top level, counted from the accepted CTX_CTRL.abort write, with other contexts' jobs running, fetched ahead, halted, stalled on the key port or flooding the completion path | within C + k*L of the interface specification | 35 aborts of `abort_blocked`, `abort_key` and `abort_halted` took at most 52 cycles against bounds of 8,722 to 48,014 cycles. `abort_flood` (records of the aborting context stored while every other context floods the completion path with the W channel stalled 95% of the time) took 904 to 7,553 cycles against 26,796 to 318,536, with 41 to 212 write bursts ahead of its last record against write terms of 146 to 638. Every build of the top list with two or more contexts, one seed each | `make ci` (`make test`) |
+| Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.8% of lines (1,454 of 1,472), 97.3% of branches (1,121 of 1,152) | `make ci` (`make coverage`) |
+| Covergroup bins of the unit, core and top-level testbenches and RTL cover properties | every bin hit or excluded | 495 of 495, 2 excluded with their reasons | `make ci` (`make coverage`) |
 | Mutants: one-line RTL faults drawn across the units, each caught by its test or proved equivalent, at most two waived | every row caught or proved, at most 2 waived | 55 rows: 51 caught, m01, m04, m06 and m22 proved equivalent by SymbiYosys miters that `make ci` reruns, none waived | `make ci` (`make mutants`, `make mutant-proofs`) |
-| `make ci` on two cores | at most 60 minutes | CI_ROW | `.ci/run` |
+| `make ci` on two cores | at most 60 minutes | 435 checks passed, none failed, in 37 minutes (2,205 s) on a clean clone with an empty HOME, pinned to two cores (`taskset -c 0,1`) of an otherwise idle machine | `.ci/run` |
 
 The layout of each unit, with `scripts/pnr.sh UNIT` on the final RTL and
 the committed `syn/config.mk` (slacks in picoseconds, instances including
