@@ -197,8 +197,8 @@ Errors, timeout and abort
   change the request. The job then ends as ABORTED when it has not yet
   taken a result slot, and sends a status-only packet.
 - An abort never cuts a result packet. A packet that has started on
-  ``key_out`` is sent whole, however long the key manager holds
-  ``key_out_ready_i`` low.
+  ``key_out`` is sent whole unless it reaches its deadline, as given under
+  Result timeout.
 - A record of an aborting context waits for no result packet, neither one
   of another context nor one of its own. The packet of an ABORTED job, and
   the packet of any secret job whose context is aborting, may go out after
@@ -228,10 +228,47 @@ Errors, timeout and abort
   high and not yet accepted is withdrawn: ``key_req_valid_o`` falls without
   ``key_req_ready_i``. After a timeout it is low in cycle
   ``r + KEY_TIMEOUT + 1``. A withdrawn request was never sent and gets no
-  result packet. This is the only case in which a valid output of the
-  engine falls before its ready.
+  result packet. This and the abandoned result packet below are the only
+  cases in which a valid output of the engine falls before its ready.
 - KEY_ERROR and ABORTED jobs do not run. A constant-time guarantee is stated
-  only for jobs that see neither.
+  only for jobs that see neither, and whose result packet is not abandoned.
+
+Result timeout
+^^^^^^^^^^^^^^
+
+KEY_TIMEOUT also limits how long a result packet may wait for the key
+manager. Let ``f`` be the first cycle in which the packet's first word is
+ready to go out, which is the cycle in which ``key_out_valid_o`` first rises
+for it, and let ``d = f + KEY_TIMEOUT``, with the value of KEY_TIMEOUT in
+cycle ``f``.
+
+- A packet whose final word is accepted in cycle ``d - 1`` or earlier is
+  sent normally.
+- Otherwise the packet is abandoned. ``key_out_valid_o`` is low in cycle
+  ``d`` without ``key_out_ready_i``, and no further word of the packet is
+  offered. Once the first word has gone out, the words of the packet follow
+  at one per cycle whenever the key manager takes them, so the packet is
+  never short of a word before ``d``. With KEY_TIMEOUT = 0 every packet is
+  abandoned in cycle ``f`` and no word of it is offered.
+- The words of the packet not accepted by cycle ``d - 1`` are discarded
+  inside the engine, one per cycle, the first in cycle ``d``. With ``n``
+  words left, the final one is discarded in cycle ``d + n - 1``. The ID
+  returns to the free IDs in that cycle, as it does at the handshake of a
+  final word, and a request can carry it again from cycle ``d + n + 1``.
+- The job's result slot is then cleared as after any secret packet, and the
+  job's record is posted with status KEY_ERROR. A record that was posted
+  ahead of its packet, because the job's context was aborting, keeps its
+  status. The status-only packets of ABORTED jobs and of jobs cancelled in
+  staging are abandoned in the same way, and their records are unchanged.
+- KEY_ABANDONED (offset 0x028, RO, wraps at 2^32) counts abandoned packets.
+  It increments one cycle after the final word of the packet is discarded.
+- The key manager must drop the words that it has taken of an abandoned
+  packet and must not use them. It sees the cut as ``key_out_valid_o``
+  falling while ``key_out_ready_i`` is low and ``key_out_last_o`` has not
+  been taken. The next word on ``key_out`` belongs to another packet, and
+  the ID of the cut packet next appears on a new request.
+- An abort does not cut a packet, but the timeout cuts a packet of an
+  aborting context as well.
 
 Result slots
 ^^^^^^^^^^^^
@@ -257,13 +294,26 @@ follows.
   every other secret result waits in its slot. The status-only packets of
   ABORTED jobs and of jobs cancelled in staging take no slot and wait
   inside the engine.
-- A core whose two slots both hold secret results therefore cannot hand
-  over its next result while a packet is held on ``key_out``. The core and
-  the jobs staged on it wait, public jobs of other contexts included, until
-  the key manager takes words again. A job of an aborting context is not
-  held, because it ends as ABORTED. Public results already in a slot are
-  still written, and their records are posted. With every core stopped
-  this way and its staging slots full, no job is dispatched.
+- A core whose two slots both hold secret results cannot hand over its
+  next result while a packet is held on ``key_out``. The core and the jobs
+  staged on it wait, public jobs of other contexts included, until a slot
+  is freed. A job of an aborting context is not held, because it ends as
+  ABORTED. Public results already in a slot are still written, and their
+  records are posted.
+- The wait is bounded by the result timeout. When a packet ends, the next
+  one is taken from the status-only packets and the result slots in turn,
+  and the cores take turns among the slots. So at most ``2*NC`` packets,
+  the one on ``key_out`` included, end before a given core's older secret
+  slot has sent its packet. Each packet holds the key result stream for at
+  most ``KEY_TIMEOUT + P + 6`` cycles from the end of the packet before,
+  where ``P = 6*ceil((W + 2)/128)`` is the longest packet in words. The
+  slot is then cleared in ``3*ceil((W + 2)/128) + 1`` cycles. A core that
+  holds its result for want of a slot therefore hands it over at most
+  ``2*NC*(KEY_TIMEOUT + P + 6) + 3*ceil((W + 2)/128) + 8`` cycles after the
+  wait began, however long ``key_out_ready_i`` stays low. To this come 16
+  cycles for every write burst that the completion unit issues in that
+  time, because a cleared slot is freed when its record is taken for
+  posting, and result writes go first.
 
 Secret records
 ^^^^^^^^^^^^^^
@@ -330,7 +380,8 @@ Offset  Name          Access  Reset        Fields
 ======  ============  ======  ===========  ========================================
 0x000   ID            RO      0x534C5847
 0x004   CONFIG        RO      build        [11:0] W, [14:12] NUM_CORES-1, [19:15]
-                                           NUM_CTX, [26:20] CreditJobs
+                                           NUM_CTX, [26:20] CreditJobs, [31:28]
+                                           release (1)
 0x008   CTRL          W1S     0            [0] lock. Set by writing 1, cleared only
                                            by reset
 0x00C   STATUS        RO      0            [0] ready (sweep done), [1] debug
@@ -343,9 +394,13 @@ Offset  Name          Access  Reset        Fields
                                            0 counts as 1
 0x01C   COAL_TIMEOUT  RW      0            [15:0] cycles from the first unreported
                                            completion, 0 disables the timer
-0x020   KEY_TIMEOUT   RW      0x00100000   Cycles a key request may stay open
+0x020   KEY_TIMEOUT   RW      0x00100000   Cycles a key request may stay open,
+                                           and a result packet may wait for its
+                                           final word
 0x024   KEY_DROPPED   RO      0            Key operand words accepted and dropped
                                            because their ID had no open request
+0x028   KEY_ABANDONED RO      0            Result packets abandoned at their
+                                           deadline
 0x030   JOBS_DONE     RO      0            Records posted
 0x034   JOBS_ERROR    RO      0            Records posted with a status other
                                            than DONE
@@ -735,6 +790,7 @@ Abort                            ABORTED             See below
 Checker mismatch twice           FAULT               No result written
 Job token upset at handoff       FAULT               No result written, see below
 Key stream error or timeout      KEY_ERROR           No result written
+Result packet past its deadline  KEY_ERROR           Result slot cleared, packet cut
 ===============================  ==================  ======================================
 
 A secret job's record never carries a status derived from its operand
@@ -1059,6 +1115,8 @@ A constant-time job of a given opcode and width takes the same number of
 cycles from its dispatch to its record and makes the same AXI accesses in the
 same order, with the same addresses, lengths and response-to-request
 spacing, whatever its operand values. This holds for jobs that see no bus
-error, no abort, no rerun and no fault. Contention with other jobs for the
+error, no abort, no rerun, no fault, no key error and no result timeout. The
+result timeout acts only on the packet that reaches its deadline, so it
+changes no cycle count of a job whose own packet is sent in time. Contention with other jobs for the
 memory port changes timing, so the guarantee is stated for an engine that
 runs only that job against a memory of fixed latency.

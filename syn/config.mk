@@ -123,8 +123,11 @@ SLX_HOLD_MARGIN_slx_cpa = 10
 SLX_HOLD_MARGIN_slx_ctl = 10
 # slx_regs ended 0.5 ps short of hold at BC on the split RTL with 5 ps.
 SLX_HOLD_MARGIN_slx_regs = 10
-# slx_cpl ended 0.5 ps short of hold at BC on a result slot input path with 5 ps.
-SLX_HOLD_MARGIN_slx_cpl = 10
+# slx_cpl ended 0.5 ps short of hold at BC on a result slot input path with
+# 5 ps, and only 1.2 ps above zero with 10 ps.
+SLX_HOLD_MARGIN_slx_cpl = 15
+# slx_key ended 2.2 ps above zero at BC with 5 ps.
+SLX_HOLD_MARGIN_slx_key = 10
 # slx_dma ended 3.4 ps short of hold at BC on a write data input with 5 ps,
 # after leaving out the six AO and OA families.
 SLX_HOLD_MARGIN_slx_dma = 10

@@ -8,7 +8,7 @@ package slx_regs_pkg;
   localparam int unsigned RingSizeBits = IndexBits + 1;
 
   // REGISTER DECODE
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     REG_NONE,
     REG_ID,
     REG_CONFIG,
@@ -20,6 +20,7 @@ package slx_regs_pkg;
     REG_COAL_TIMEOUT,
     REG_KEY_TIMEOUT,
     REG_KEY_DROPPED,
+    REG_KEY_ABANDONED,
     REG_JOBS_DONE,
     REG_JOBS_ERROR,
     REG_FAULTS,
@@ -70,6 +71,7 @@ package slx_regs_pkg;
         6'h07:   decoded.target = REG_COAL_TIMEOUT;
         6'h08:   decoded.target = REG_KEY_TIMEOUT;
         6'h09:   decoded.target = REG_KEY_DROPPED;
+        6'h0A:   decoded.target = REG_KEY_ABANDONED;
         6'h0C:   decoded.target = REG_JOBS_DONE;
         6'h0D:   decoded.target = REG_JOBS_ERROR;
         6'h0E:   decoded.target = REG_FAULTS;

@@ -33,6 +33,7 @@ module slx_cpl #(
     output logic                 [                  63:0] key_data_o,
     output logic                                          key_last_o,
     output slx_pkg::slx_status_e                          key_status_o,
+    input  logic                                          key_drop_i,
 
     // error path from slx_ring
     input  logic              err_valid_i,
@@ -112,6 +113,7 @@ module slx_cpl #(
   logic key_start;
   logic [CoreIdxBits-1:0] key_pick;
   logic key_end;
+  logic key_end_expired;
   logic [CoreIdxBits-1:0] key_core;
   logic key_slot;
   logic key_read;
@@ -134,48 +136,49 @@ module slx_cpl #(
       .NUM_CORES(NUM_CORES),
       .NUM_CTX  (NUM_CTX)
   ) u_slots (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .clear_done_o    (clear_done),
-      .abort_i         (abort_i),
-      .res_slot_ready_o(res_slot_ready_o),
-      .res_wr_valid_i  (res_wr_valid_i),
-      .res_wr_addr_i   (res_wr_addr_i),
-      .res_wr_data_i   (res_wr_data_i),
-      .res_done_valid_i(res_done_valid_i),
-      .res_done_i      (res_done_i),
-      .res_done_ready_o(res_done_ready_o),
-      .write_valid_o   (write_valid),
-      .write_slot_o    (write_slot),
-      .write_info_o    (write_info),
-      .post_valid_o    (post_valid),
-      .post_entry_o    (post_entry),
-      .key_valid_o     (slot_key_valid),
-      .key_slot_o      (slot_key_slot),
-      .key_info_o      (slot_key_info),
-      .packet_valid_o  (packet_valid),
-      .packet_info_o   (packet_info),
-      .packet_take_i   (packet_take),
-      .key_start_i     (key_start),
-      .key_pick_i      (key_pick),
-      .key_end_i       (key_end),
-      .key_core_i      (key_core),
-      .key_slot_i      (key_slot),
-      .load_result_i   (load_result),
-      .write_core_i    (write_core),
-      .post_take_i     (nowrite_take),
-      .post_core_i     (nowrite_core),
-      .release_i       (release_valid),
-      .release_core_i  (release_core),
-      .release_slot_i  (release_slot),
-      .data_read_i     (data_read),
-      .data_core_i     (data_core),
-      .data_slot_i     (data_slot),
-      .data_beat_i     (data_beat),
-      .key_read_i      (key_read),
-      .key_bank_i      (key_bank),
-      .key_row_i       (key_row),
-      .ram_beat_o      (ram_beat)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_done_o     (clear_done),
+      .abort_i          (abort_i),
+      .res_slot_ready_o (res_slot_ready_o),
+      .res_wr_valid_i   (res_wr_valid_i),
+      .res_wr_addr_i    (res_wr_addr_i),
+      .res_wr_data_i    (res_wr_data_i),
+      .res_done_valid_i (res_done_valid_i),
+      .res_done_i       (res_done_i),
+      .res_done_ready_o (res_done_ready_o),
+      .write_valid_o    (write_valid),
+      .write_slot_o     (write_slot),
+      .write_info_o     (write_info),
+      .post_valid_o     (post_valid),
+      .post_entry_o     (post_entry),
+      .key_valid_o      (slot_key_valid),
+      .key_slot_o       (slot_key_slot),
+      .key_info_o       (slot_key_info),
+      .packet_valid_o   (packet_valid),
+      .packet_info_o    (packet_info),
+      .packet_take_i    (packet_take),
+      .key_start_i      (key_start),
+      .key_pick_i       (key_pick),
+      .key_end_i        (key_end),
+      .key_end_expired_i(key_end_expired),
+      .key_core_i       (key_core),
+      .key_slot_i       (key_slot),
+      .load_result_i    (load_result),
+      .write_core_i     (write_core),
+      .post_take_i      (nowrite_take),
+      .post_core_i      (nowrite_core),
+      .release_i        (release_valid),
+      .release_core_i   (release_core),
+      .release_slot_i   (release_slot),
+      .data_read_i      (data_read),
+      .data_core_i      (data_core),
+      .data_slot_i      (data_slot),
+      .data_beat_i      (data_beat),
+      .key_read_i       (key_read),
+      .key_bank_i       (key_bank),
+      .key_row_i        (key_row),
+      .ram_beat_o       (ram_beat)
   );
 
   assign clear_done_o = clear_done;
@@ -239,7 +242,9 @@ module slx_cpl #(
       .key_id_o      (key_id_o),
       .key_data_o    (key_data_o),
       .key_last_o    (key_last_o),
-      .key_status_o  (key_status_o)
+      .key_status_o  (key_status_o),
+      .key_drop_i    (key_drop_i),
+      .end_expired_o (key_end_expired)
   );
 
   // MERGE INTO REORDER

@@ -35,13 +35,15 @@ module slx_cpl_key #(
     input  logic [   NUM_CORES-1:0][1:0][slx_axi_pkg::DataBits-1:0] ram_beat_i,
 
     // secret results for the key port
-    output logic                                          key_valid_o,
-    input  logic                                          key_ready_i,
-    output logic                                          key_id_valid_o,
-    output logic                 [slx_pkg::KeyIdBits-1:0] key_id_o,
-    output logic                 [                  63:0] key_data_o,
-    output logic                                          key_last_o,
-    output slx_pkg::slx_status_e                          key_status_o
+    output logic key_valid_o,
+    input logic key_ready_i,
+    output logic key_id_valid_o,
+    output logic [slx_pkg::KeyIdBits-1:0] key_id_o,
+    output logic [63:0] key_data_o,
+    output logic key_last_o,
+    output slx_pkg::slx_status_e key_status_o,
+    input logic key_drop_i,  // word cut at the deadline
+    output logic end_expired_o
 );
 
   import slx_pkg::*;
@@ -250,6 +252,17 @@ module slx_cpl_key #(
     key_pend_bank_q <= key_word_q[0];
   end
 
+  // A packet with one word cut at its deadline ends as KEY_ERROR.
+  logic key_expired_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) key_expired_q <= 1'b0;
+    else if (key_start) key_expired_q <= 1'b0;
+    else if (key_valid_o && key_drop_i) key_expired_q <= 1'b1;
+  end
+
+  assign end_expired_o = key_expired_q;
+
   assign start_o = key_start && !use_queue;
   assign pick_o = key_pick;
   assign end_o = key_end && !from_queue_q;
@@ -302,5 +315,7 @@ module slx_cpl_key #(
   `SLX_ASSERT(QueueFits, !packet_found || queue_ready, clk_i, rst_ni)
   `SLX_ASSERT(QueueHasNoData, !from_queue_q || !key_info_q.key_data, clk_i, rst_ni)
   `SLX_ASSERT_HANDSHAKE(KeyWordStable, key_valid_o, key_ready_i, key_out, clk_i, rst_ni)
+  `SLX_ASSERT(DropTakes, key_valid_o && key_drop_i |-> key_ready_i, clk_i, rst_ni)
+  `SLX_ASSERT(DropInPacket, key_valid_o && key_drop_i |-> key_active_q, clk_i, rst_ni)
 
 endmodule

@@ -42,13 +42,14 @@ module slx_cpl_slots #(
     input logic                   key_start_i,
     input logic [CoreIdxBits-1:0] key_pick_i,
     input logic                   key_end_i,
+    input logic                   key_end_expired_i,  // packet cut at its deadline
     input logic [CoreIdxBits-1:0] key_core_i,
     input logic                   key_slot_i,
     input logic                   load_result_i,
     input logic [CoreIdxBits-1:0] write_core_i,
     input logic                   post_take_i,
     input logic [CoreIdxBits-1:0] post_core_i,
-    input logic                   release_i,       // last beat of a result read out
+    input logic                   release_i,          // last beat of a result read out
     input logic [CoreIdxBits-1:0] release_core_i,
     input logic                   release_slot_i,
 
@@ -287,6 +288,9 @@ module slx_cpl_slots #(
         if (hold_slot[c][k]) info_q[c][k] <= token_fault(info_q[c][k], token_route[c]);
       end
       if (hold_bypass[c]) bypass_info_q[c] <= token_fault(bypass_info_q[c], token_route[c]);
+      if (key_end_i && key_end_expired_i && 32'(key_core_i) == c) begin
+        info_q[c][key_slot_i].entry.record.status <= ST_KEY_ERROR;
+      end
     end
   end
 

@@ -14,6 +14,7 @@ module slx_key
     input  logic [NUM_CTX-1:0] abort_i,
     input  logic [       31:0] key_timeout_i,
     output logic               dropped_o,
+    output logic               abandoned_o,
 
     // staging slots
     input  logic [       NC-1:0]                   stage_req_valid_i,
@@ -41,6 +42,7 @@ module slx_key
     input  logic        [         63:0] res_data_i,
     input  logic                        res_last_i,
     input  slx_status_e                 res_status_i,
+    output logic                        res_drop_o,       // word discarded after the deadline
 
     // key port
     output logic                    key_req_valid_o,
@@ -305,14 +307,45 @@ module slx_key
 
   // RESULT PACKETS
   // Packets of withdrawn requests and of jobs that never got an ID are read
-  // and discarded.
+  // and discarded. A packet whose final word has not been taken KEY_TIMEOUT
+  // cycles after its first word was offered is abandoned: key_out_valid_o
+  // falls and the rest of the packet is read and discarded, so the slot is
+  // cleared and the ID freed as after a sent packet.
   logic res_keep;
   logic res_pop;
+  logic out_open_q;  // first word of the packet offered
+  logic [31:0] out_timer_q;
+  logic out_expired;
+  logic abandoned_q;
 
   assign res_keep = res_key_valid_i && id_sent_q[res_id_i];
-  assign key_out_valid_o = res_valid_i && res_keep;
-  assign res_ready_o = res_keep ? key_out_ready_i : 1'b1;
+  assign out_expired = out_open_q ? (out_timer_q == '0) : (key_timeout_i == '0);
+  assign key_out_valid_o = res_valid_i && res_keep && !out_expired;
+  assign res_ready_o = (res_keep && !out_expired) ? key_out_ready_i : 1'b1;
   assign res_pop = res_valid_i && res_ready_o;
+  assign res_drop_o = res_valid_i && res_keep && out_expired;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_open_q  <= 1'b0;
+      out_timer_q <= '0;
+      abandoned_q <= 1'b0;
+    end else begin
+      abandoned_q <= res_pop && res_last_i && res_keep && out_expired;
+      if (res_pop && res_last_i && res_keep) begin
+        out_open_q <= 1'b0;
+      end else if (res_valid_i && res_keep) begin
+        out_open_q <= 1'b1;
+      end
+      if (!out_open_q) begin
+        out_timer_q <= (key_timeout_i == '0) ? '0 : key_timeout_i - 32'd1;
+      end else if (out_timer_q != '0) begin
+        out_timer_q <= out_timer_q - 32'd1;
+      end
+    end
+  end
+
+  assign abandoned_o = abandoned_q;
 
   assign key_out_id_o = res_id_i;
   assign key_out_data_o = res_data_i;
@@ -392,9 +425,12 @@ module slx_key
   `SLX_ASSERT(ReqStable,
               key_req_valid_o && !key_req_ready_i && !req_withdraw |=> key_req_valid_o && $stable
               ({key_req_id_o, key_req_handle_o, key_req_words_o}), clk_i, rst_ni)
-  `SLX_ASSERT_HANDSHAKE(OutStable, key_out_valid_o, key_out_ready_i, {
-                        key_out_id_o, key_out_data_o, key_out_last_o, key_out_status_o}, clk_i,
-                        rst_ni)
+  // The result stream holds its word until it is taken or the packet's deadline.
+  `SLX_ASSERT(OutStable,
+              key_out_valid_o && !key_out_ready_i |=> out_expired || (key_out_valid_o && $stable
+              ({key_out_id_o, key_out_data_o, key_out_last_o, key_out_status_o})), clk_i, rst_ni)
+  `SLX_ASSERT(ExpiredStaysLow, out_open_q && out_expired |=> out_expired || !out_open_q, clk_i,
+              rst_ni)
   `SLX_ASSERT(IssueNotOnPort, req_load |-> !(key_in_valid_i && key_in_id_i == id_free), clk_i,
               rst_ni)
   `SLX_ASSERT(PacketAfterClose, res_pop && res_last_i && res_key_valid_i |-> !id_open_q[res_id_i],
@@ -409,6 +445,8 @@ module slx_key
   `SLX_COVER(Dropped, head_drop, clk_i, rst_ni)
   `SLX_COVER(Framing, head_fail && !head.error, clk_i, rst_ni)
   `SLX_COVER(Expired, |(busy_q & entry_expired & ~entry_aborted), clk_i, rst_ni)
+  `SLX_COVER(OutAbandoned, abandoned_q, clk_i, rst_ni)
+  `SLX_COVER(OutCutMidPacket, res_drop_o && !res_last_i, clk_i, rst_ni)
   `SLX_COVER(TwoOpen, !$onehot0(busy_q), clk_i, rst_ni)
   // Status-only packets of aborted jobs hold IDs without a slot, so a stalled
   // result stream can leave a pick waiting for an ID.

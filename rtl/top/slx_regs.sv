@@ -33,8 +33,9 @@ module slx_regs
     input logic                 sweep_done_i,
     input logic                 debug_en_i,
     input logic                 key_dropped_i,
+    input logic                 key_abandoned_i,
     input logic [NUM_CORES-1:0] core_secret_i,
-    input logic [NUM_CORES-1:0] secret_offer_i, // secret job offered, not yet staged
+    input logic [NUM_CORES-1:0] secret_offer_i,   // secret job offered, not yet staged
 
     output slx_dbg_req_t [NUM_CORES-1:0] dbg_req_o,
     input  slx_dbg_rsp_t [NUM_CORES-1:0] dbg_rsp_i,
@@ -50,6 +51,7 @@ module slx_regs
   localparam int unsigned RegBits = LiteDataBits;
   localparam int unsigned IrqErrorBit = 16;
   localparam logic [31:0] KeyTimeoutReset = 32'h0010_0000;
+  localparam logic [3:0] Release = 4'd1;
 
   if (NUM_CTX < 1 || NUM_CTX > CtxMax) begin : gen_ctx_check
     $fatal(1, "slx_regs: NUM_CTX %0d out of range", NUM_CTX);
@@ -67,6 +69,7 @@ module slx_regs
   logic [15:0] coal_timeout_q;
   logic [31:0] key_timeout_q;
   logic [31:0] key_dropped_q;
+  logic [31:0] key_abandoned_q;
   logic [31:0] jobs_done_q;
   logic [31:0] jobs_error_q;
   logic [31:0] faults_q;
@@ -240,9 +243,11 @@ module slx_regs
       reruns_q <= '0;
       cycles_q <= '0;
       key_dropped_q <= '0;
+      key_abandoned_q <= '0;
     end else begin
       // The count inputs only enable their counters, so they stay out of the carry chains.
       if (key_dropped_i) key_dropped_q <= key_dropped_q + 32'd1;
+      if (key_abandoned_i) key_abandoned_q <= key_abandoned_q + 32'd1;
       if (count_done_i) jobs_done_q <= jobs_done_q + 32'd1;
       if (count_error_i) jobs_error_q <= jobs_error_q + 32'd1;
       if (count_fault_i) faults_q <= faults_q + 32'd1;
@@ -377,6 +382,7 @@ module slx_regs
         rd_data[14:12] = 3'(NUM_CORES - 1);
         rd_data[19:15] = 5'(NUM_CTX);
         rd_data[26:20] = 7'(CreditJobs);
+        rd_data[31:28] = Release;
       end
       REG_CTRL: rd_data[0] = lock_q;
       REG_STATUS: rd_data[3:0] = {lock_q, debug_en_i, debug_permitted, sweep_done_i};
@@ -386,6 +392,7 @@ module slx_regs
       REG_COAL_TIMEOUT: rd_data[15:0] = coal_timeout_q;
       REG_KEY_TIMEOUT: rd_data = key_timeout_q;
       REG_KEY_DROPPED: rd_data = key_dropped_q;
+      REG_KEY_ABANDONED: rd_data = key_abandoned_q;
       REG_JOBS_DONE: rd_data = jobs_done_q;
       REG_JOBS_ERROR: rd_data = jobs_error_q;
       REG_FAULTS: rd_data = faults_q;

@@ -204,6 +204,8 @@ module slx_top
   logic            [   NUM_CORES-1:0]                   secret_busy;
   logic            [   NUM_CORES-1:0]                   secret_offer;
   logic                                                 key_dropped;
+  logic                                                 key_abandoned;
+  logic                                                 key_res_drop;
   slx_dbg_req_t    [   NUM_CORES-1:0]                   dbg_req;
   slx_dbg_rsp_t    [   NUM_CORES-1:0]                   dbg_rsp;
 
@@ -239,9 +241,9 @@ module slx_top
   logic                                                 err_valid;
   slx_job_t                                             err_job;
   logic                                                 err_ready;
-  logic                 [                NUM_CORES-1:0] cancel_valid;
-  slx_job_t             [                NUM_CORES-1:0] cancel_job;
-  logic                 [                NUM_CORES-1:0] cancel_ready;
+  logic            [   NUM_CORES-1:0]                   cancel_valid;
+  slx_job_t        [   NUM_CORES-1:0]                   cancel_job;
+  logic            [   NUM_CORES-1:0]                   cancel_ready;
 
   logic            [   NUM_CORES-1:0]                   disp_valid;
   slx_job_t                                             disp_job;
@@ -282,34 +284,35 @@ module slx_top
       .NUM_CTX(NUM_CTX),
       .CreditJobs(CreditJobs)
   ) u_regs (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .axil_req_i    (axil_req),
-      .axil_rsp_o    (axil_rsp),
-      .cfg_o         (ctx_cfg),
-      .status_i      (ctx_status),
-      .abort_o       (abort_req),
-      .bad_pointer_o (bad_pointer),
-      .irq_done_i    (irq_done),
-      .irq_error_i   (irq_error),
-      .count_done_i  (count_done),
-      .count_error_i (count_error),
-      .count_fault_i (count_fault),
-      .count_rerun_i (count_rerun),
-      .core_busy_i   (core_busy),
-      .sweep_done_i  (sweep_done),
-      .debug_en_i    (debug_strap),
-      .key_dropped_i (key_dropped),
-      .core_secret_i (secret_busy),
-      .secret_offer_i(secret_offer),
-      .dbg_req_o     (dbg_req),
-      .dbg_rsp_i     (dbg_rsp),
-      .core_halted_o (core_halted),
-      .coal_count_o  (coal_count),
-      .coal_timeout_o(coal_timeout),
-      .key_timeout_o (key_timeout),
-      .lock_o        (lock),
-      .irq_o         (irq_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .axil_req_i     (axil_req),
+      .axil_rsp_o     (axil_rsp),
+      .cfg_o          (ctx_cfg),
+      .status_i       (ctx_status),
+      .abort_o        (abort_req),
+      .bad_pointer_o  (bad_pointer),
+      .irq_done_i     (irq_done),
+      .irq_error_i    (irq_error),
+      .count_done_i   (count_done),
+      .count_error_i  (count_error),
+      .count_fault_i  (count_fault),
+      .count_rerun_i  (count_rerun),
+      .core_busy_i    (core_busy),
+      .sweep_done_i   (sweep_done),
+      .debug_en_i     (debug_strap),
+      .key_dropped_i  (key_dropped),
+      .key_abandoned_i(key_abandoned),
+      .core_secret_i  (secret_busy),
+      .secret_offer_i (secret_offer),
+      .dbg_req_o      (dbg_req),
+      .dbg_rsp_i      (dbg_rsp),
+      .core_halted_o  (core_halted),
+      .coal_count_o   (coal_count),
+      .coal_timeout_o (coal_timeout),
+      .key_timeout_o  (key_timeout),
+      .lock_o         (lock),
+      .irq_o          (irq_o)
   );
 
   // RING
@@ -487,6 +490,7 @@ module slx_top
       .key_data_o          (key_res_data),
       .key_last_o          (key_res_last),
       .key_status_o        (key_res_status),
+      .key_drop_i          (key_res_drop),
       .err_valid_i         (err_valid),
       .err_job_i           (err_job),
       .err_ready_o         (err_ready),
@@ -522,6 +526,7 @@ module slx_top
       .abort_i           (abort),
       .key_timeout_i     (key_timeout),
       .dropped_o         (key_dropped),
+      .abandoned_o       (key_abandoned),
       .stage_req_valid_i (stage_key_valid),
       .stage_req_slot_i  (stage_key_slot),
       .stage_req_ctx_i   (stage_key_ctx),
@@ -544,6 +549,7 @@ module slx_top
       .res_data_i        (key_res_data),
       .res_last_i        (key_res_last),
       .res_status_i      (key_res_status),
+      .res_drop_o        (key_res_drop),
       .key_req_valid_o   (key_req_valid_o),
       .key_req_ready_i   (key_req_ready_i),
       .key_req_id_o      (key_req_id_o),

@@ -15,6 +15,7 @@
 #define SLX_COAL_TIMEOUT      0x01Cu
 #define SLX_KEY_TIMEOUT       0x020u
 #define SLX_KEY_DROPPED       0x024u
+#define SLX_KEY_ABANDONED     0x028u
 #define SLX_JOBS_DONE         0x030u
 #define SLX_JOBS_ERROR        0x034u
 #define SLX_FAULTS            0x038u
@@ -27,6 +28,8 @@
 #define SLX_CONFIG_CORES(v)   ((((v) >> 12) & 0x7u) + 1u)
 #define SLX_CONFIG_CTX(v)     (((v) >> 15) & 0x1Fu)
 #define SLX_CONFIG_CREDITS(v) (((v) >> 20) & 0x7Fu)
+#define SLX_CONFIG_RELEASE(v) (((v) >> 28) & 0xFu)
+#define SLX_RELEASE           1u
 #define SLX_CTRL_LOCK         (1u << 0)
 #define SLX_STATUS_READY      (1u << 0)
 #define SLX_STATUS_DEBUG      (1u << 1)

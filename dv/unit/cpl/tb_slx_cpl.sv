@@ -89,6 +89,7 @@ module tb_slx_cpl;
       .key_data_o          (key_data),
       .key_last_o          (key_last),
       .key_status_o        (key_status),
+      .key_drop_i          (1'b0),
       .err_valid_i         (err_valid),
       .err_job_i           (err_job),
       .err_ready_o         (err_ready),

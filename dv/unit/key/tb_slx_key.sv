@@ -43,6 +43,8 @@ module tb_slx_key;
 
   logic [NumCtx-1:0] abort = '0;
   logic dropped;
+  logic abandoned;
+  logic res_drop;
   logic [NC-1:0] req_valid;
   logic [NC-1:0] req_want;
   logic [NC-1:0] req_slot;
@@ -93,6 +95,7 @@ module tb_slx_key;
       .abort_i           (abort),
       .key_timeout_i     (32'(Timeout)),
       .dropped_o         (dropped),
+      .abandoned_o       (abandoned),
       .stage_req_valid_i (req_valid),
       .stage_req_slot_i  (req_slot),
       .stage_req_ctx_i   (req_ctx),
@@ -115,6 +118,7 @@ module tb_slx_key;
       .res_data_i        (res_data),
       .res_last_i        (res_last),
       .res_status_i      (res_status),
+      .res_drop_o        (res_drop),
       .key_req_valid_o   (key_req_valid),
       .key_req_ready_i   (key_req_ready),
       .key_req_id_o      (key_req_id),
