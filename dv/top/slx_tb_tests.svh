@@ -3,6 +3,8 @@
 typedef class slx_tb_abort_tests;
 typedef class slx_tb_key_race_tests;
 typedef class slx_tb_slot_tests;
+typedef class slx_tb_key_out_tests;
+typedef class slx_tb_key_out_edge_tests;
 
 class slx_tb_tests;
 
@@ -72,6 +74,14 @@ class slx_tb_tests;
       "result_slots": begin
         slx_tb_slot_tests slot_tests = new(env, ctl, rng.next32());
         slot_tests.run(name);
+      end
+      "key_out_stuck", "key_out_stuck_mid", "key_out_abort": begin
+        slx_tb_key_out_tests out_tests = new(env, ctl, rng.next32());
+        out_tests.run(name);
+      end
+      "key_out_edge", "key_out_ct": begin
+        slx_tb_key_out_edge_tests edge_tests = new(env, ctl, rng.next32());
+        edge_tests.run(name);
       end
       default: slx_tb_error($sformatf("unknown test %s", name));
     endcase
@@ -1290,3 +1300,5 @@ endclass
 `include "slx_tb_abort_tests.svh"
 `include "slx_tb_key_race_tests.svh"
 `include "slx_tb_slot_tests.svh"
+`include "slx_tb_key_out_tests.svh"
+`include "slx_tb_key_out_edge.svh"

@@ -300,6 +300,11 @@ SETS = {
     "key_abort_held": lambda rng, W: secret_jobs(rng, W, 16) + short_jobs(rng, W, 30),
     "key_stale_reuse": lambda rng, W: secret_jobs(rng, W, 160),
     "result_slots": lambda rng, W: secret_jobs(rng, W, 12) + short_jobs(rng, W, 40),
+    "key_out_stuck": lambda rng, W: secret_jobs(rng, W, 40) + short_jobs(rng, W, 60),
+    "key_out_stuck_mid": lambda rng, W: secret_jobs(rng, W, 40) + short_jobs(rng, W, 60),
+    "key_out_abort": lambda rng, W: secret_jobs(rng, W, 40) + short_jobs(rng, W, 60),
+    "key_out_edge": lambda rng, W: secret_jobs(rng, W, 40) + short_jobs(rng, W, 20),
+    "key_out_ct": lambda rng, W: secret_jobs(rng, W, 40) + short_jobs(rng, W, 20),
 }
 
 
