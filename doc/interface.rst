@@ -133,8 +133,8 @@ the key manager must not rely on when it is high.
 
 - An ID is taken from the free IDs when the request is issued, and it
   returns to them at the handshake of the last word of the request's result
-  packet. A request can carry it again from the second cycle after that
-  handshake. The ID of a withdrawn request returns, without a packet, when
+  packet, or when that packet is abandoned (see Result timeout). A request
+  can carry it again from the second cycle after that handshake. The ID of a withdrawn request returns, without a packet, when
   its job's result has passed the engine's packet path. A request never
   appears on ``key_req`` with an ID that was on ``key_in_id_i``, with
   ``key_in_valid_i`` high, in the cycle before.
@@ -153,7 +153,7 @@ the key manager must not rely on when it is high.
   learns of it from the result packet, as for every request, and the job's
   record is posted after the packet unless the job's context is aborting.
 - Every request that the key manager accepted gets exactly one result packet
-  with its ID. A packet is sent when the job's result leaves its result
+  with its ID, which is sent whole or abandoned at its deadline. A packet is sent when the job's result leaves its result
   slot. An ABORTED job takes no slot, and its packet is sent after the job
   leaves the core, or after it leaves staging when it is cancelled there. A
   secret job that never had a request accepted sends no packet. Packets of
@@ -205,8 +205,8 @@ Errors, timeout and abort
   the job's record and after the context has left ABORTING. An abort
   therefore ends within the abort bound however long ``key_out_ready_i``
   stays low, also while its own ABORTED packets wait behind a held packet.
-  Each such packet is still sent exactly once, and its ID is not issued
-  again until it has been sent. The record of any other secret job waits
+  Each such packet is still sent or abandoned exactly once, and its ID is
+  not issued again before that. The record of any other secret job waits
   for its own packet, which can wait behind another context's packet. For
   this rule the state is taken one cycle late, so a context counts as
   aborting from its second cycle in ABORTING through the first cycle after
@@ -218,8 +218,9 @@ Errors, timeout and abort
   the final one, before or after its packet has started, so such a word
   never reaches the job.
 - The key manager learns that a request has ended from its result packet.
-  From the cycle after the final word of that packet is accepted, it must
-  present no new word for the request. A word that it presented in that
+  It must present no new word for the request from the cycle after the
+  final word of that packet is accepted, or from the cycle ``d`` in which
+  the packet is abandoned. A word that it presented in that
   cycle or earlier stays on the stream until it is accepted, and is then
   dropped and counted. The ID is not issued again while that word waits, so
   a word of an ended request is never taken as a word of a later request
@@ -237,10 +238,10 @@ Result timeout
 ^^^^^^^^^^^^^^
 
 KEY_TIMEOUT also limits how long a result packet may wait for the key
-manager. Let ``f`` be the first cycle in which the packet's first word is
-ready to go out, which is the cycle in which ``key_out_valid_o`` first rises
-for it, and let ``d = f + KEY_TIMEOUT``, with the value of KEY_TIMEOUT in
-cycle ``f``.
+manager. Let ``f`` be the first cycle in which ``key_out_valid_o`` is high
+for the packet's first word, and let ``d = f + max(KEY_TIMEOUT, 1)``, with
+the value of KEY_TIMEOUT in cycle ``f``. The first word is offered for at
+least one cycle, so the key manager always sees the packet start.
 
 - A packet whose final word is accepted in cycle ``d - 1`` or earlier is
   sent normally.
@@ -248,25 +249,28 @@ cycle ``f``.
   ``d`` without ``key_out_ready_i``, and no further word of the packet is
   offered. Once the first word has gone out, the words of the packet follow
   at one per cycle whenever the key manager takes them, so the packet is
-  never short of a word before ``d``. With KEY_TIMEOUT = 0 every packet is
-  abandoned in cycle ``f`` and no word of it is offered.
+  never short of a word before ``d``. While the rest of the packet is
+  discarded, ``key_out_data_o`` reads zero.
 - The words of the packet not accepted by cycle ``d - 1`` are discarded
   inside the engine, one per cycle, the first in cycle ``d``. With ``n``
   words left, the final one is discarded in cycle ``d + n - 1``. The ID
   returns to the free IDs in that cycle, as it does at the handshake of a
   final word, and a request can carry it again from cycle ``d + n + 1``.
 - The job's result slot is then cleared as after any secret packet, and the
-  job's record is posted with status KEY_ERROR. A record that was posted
-  ahead of its packet, because the job's context was aborting, keeps its
-  status. The status-only packets of ABORTED jobs and of jobs cancelled in
+  job's record is posted after the clearing. A record that would read DONE
+  reads KEY_ERROR, and FAULT is kept. A record posted ahead of its packet,
+  because the job's context was aborting, keeps its status if it was posted
+  in cycle ``d - 1`` or earlier. From cycle ``d`` on it waits for the
+  clearing. The status-only packets of ABORTED jobs and of jobs cancelled in
   staging are abandoned in the same way, and their records are unchanged.
 - KEY_ABANDONED (offset 0x028, RO, wraps at 2^32) counts abandoned packets.
   It increments one cycle after the final word of the packet is discarded.
 - The key manager must drop the words that it has taken of an abandoned
-  packet and must not use them. It sees the cut as ``key_out_valid_o``
-  falling while ``key_out_ready_i`` is low and ``key_out_last_o`` has not
-  been taken. The next word on ``key_out`` belongs to another packet, and
-  the ID of the cut packet next appears on a new request.
+  packet and must not use them. It sees the cut as ``key_out_valid_o`` low
+  in a cycle after the packet's first word was offered and before its final
+  word was taken, whatever ``key_out_ready_i`` is. The next word on
+  ``key_out`` belongs to another packet, and the ID of the cut packet next
+  appears on a new request.
 - An abort does not cut a packet, but the timeout cuts a packet of an
   aborting context as well.
 
@@ -305,11 +309,12 @@ follows.
   and the cores take turns among the slots. So at most ``2*NC`` packets,
   the one on ``key_out`` included, end before a given core's older secret
   slot has sent its packet. Each packet holds the key result stream for at
-  most ``KEY_TIMEOUT + P + 6`` cycles from the end of the packet before,
-  where ``P = 6*ceil((W + 2)/128)`` is the longest packet in words. The
+  most ``T + P + 6`` cycles from the end of the packet before, where
+  ``T = max(KEY_TIMEOUT, 1)`` and
+  ``P = 6*ceil((W + 2)/128)`` is the longest packet in words. The
   slot is then cleared in ``3*ceil((W + 2)/128) + 1`` cycles. A core that
   holds its result for want of a slot therefore hands it over at most
-  ``2*NC*(KEY_TIMEOUT + P + 6) + 3*ceil((W + 2)/128) + 8`` cycles after the
+  ``2*NC*(T + P + 6) + 3*ceil((W + 2)/128) + 8`` cycles after the
   wait began, however long ``key_out_ready_i`` stays low. To this come 16
   cycles for every write burst that the completion unit issues in that
   time, because a cleared slot is freed when its record is taken for

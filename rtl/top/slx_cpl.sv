@@ -114,6 +114,7 @@ module slx_cpl #(
   logic [CoreIdxBits-1:0] key_pick;
   logic key_end;
   logic key_end_expired;
+  logic key_cut;
   logic [CoreIdxBits-1:0] key_core;
   logic key_slot;
   logic key_read;
@@ -162,6 +163,7 @@ module slx_cpl #(
       .key_pick_i       (key_pick),
       .key_end_i        (key_end),
       .key_end_expired_i(key_end_expired),
+      .key_cut_i        (key_cut),
       .key_core_i       (key_core),
       .key_slot_i       (key_slot),
       .load_result_i    (load_result),
@@ -244,6 +246,7 @@ module slx_cpl #(
       .key_last_o    (key_last_o),
       .key_status_o  (key_status_o),
       .key_drop_i    (key_drop_i),
+      .cut_o         (key_cut),
       .end_expired_o (key_end_expired)
   );
 

@@ -43,6 +43,7 @@ module slx_cpl_key #(
     output logic key_last_o,
     output slx_pkg::slx_status_e key_status_o,
     input logic key_drop_i,  // word cut at the deadline
+    output logic cut_o,
     output logic end_expired_o
 );
 
@@ -262,6 +263,7 @@ module slx_cpl_key #(
   end
 
   assign end_expired_o = key_expired_q;
+  assign cut_o = key_active_q && (key_expired_q || (key_valid_o && key_drop_i));
 
   assign start_o = key_start && !use_queue;
   assign pick_o = key_pick;

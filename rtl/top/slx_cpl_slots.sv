@@ -43,6 +43,7 @@ module slx_cpl_slots #(
     input logic [CoreIdxBits-1:0] key_pick_i,
     input logic                   key_end_i,
     input logic                   key_end_expired_i,  // packet cut at its deadline
+    input logic                   key_cut_i,          // the packet being sent was cut
     input logic [CoreIdxBits-1:0] key_core_i,
     input logic                   key_slot_i,
     input logic                   load_result_i,
@@ -257,9 +258,12 @@ module slx_cpl_slots #(
       assign key_ok[c][k] = full && key_pending_q[c][k];
       assign free_ok[c][k] = full && !info_q[c][k].write && !key_pending_q[c][k];
       // A slot being cleared is left to post normally, so a record is never
-      // posted both early and again at the end of the clearing.
+      // posted both early and again at the end of the clearing. Once its
+      // packet is cut, the slot also posts only after the clearing, so that
+      // the record carries KEY_ERROR.
       assign early_ok[c][k] = key_pending_q[c][k] && !posted_q[c][k] &&
-                              state_q[c][k] != SLOT_ZERO && aborting_q[c][k] && !hold_slot[c][k];
+                              state_q[c][k] != SLOT_ZERO && aborting_q[c][k] && !hold_slot[c][k] &&
+                              !(state_q[c][k] == SLOT_KEY && key_cut_i);
     end
 
     assign write_valid_o[c] = |write_ok[c];
@@ -288,7 +292,9 @@ module slx_cpl_slots #(
         if (hold_slot[c][k]) info_q[c][k] <= token_fault(info_q[c][k], token_route[c]);
       end
       if (hold_bypass[c]) bypass_info_q[c] <= token_fault(bypass_info_q[c], token_route[c]);
-      if (key_end_i && key_end_expired_i && 32'(key_core_i) == c) begin
+      // A cut packet turns DONE into KEY_ERROR, and FAULT is kept.
+      if (key_end_i && key_end_expired_i && 32'(key_core_i) == c &&
+          info_q[c][key_slot_i].entry.record.status == ST_DONE) begin
         info_q[c][key_slot_i].entry.record.status <= ST_KEY_ERROR;
       end
     end

@@ -310,7 +310,9 @@ module slx_key
   // and discarded. A packet whose final word has not been taken KEY_TIMEOUT
   // cycles after its first word was offered is abandoned: key_out_valid_o
   // falls and the rest of the packet is read and discarded, so the slot is
-  // cleared and the ID freed as after a sent packet.
+  // cleared and the ID freed as after a sent packet. The first word is always
+  // offered for a cycle, because that offer tells the key manager to stop
+  // sending words for the request before its ID can be issued again.
   logic res_keep;
   logic res_pop;
   logic out_open_q;  // first word of the packet offered
@@ -319,7 +321,7 @@ module slx_key
   logic abandoned_q;
 
   assign res_keep = res_key_valid_i && id_sent_q[res_id_i];
-  assign out_expired = out_open_q ? (out_timer_q == '0) : (key_timeout_i == '0);
+  assign out_expired = out_open_q && (out_timer_q == '0);
   assign key_out_valid_o = res_valid_i && res_keep && !out_expired;
   assign res_ready_o = (res_keep && !out_expired) ? key_out_ready_i : 1'b1;
   assign res_pop = res_valid_i && res_ready_o;
@@ -348,7 +350,7 @@ module slx_key
   assign abandoned_o = abandoned_q;
 
   assign key_out_id_o = res_id_i;
-  assign key_out_data_o = res_data_i;
+  assign key_out_data_o = out_expired ? '0 : res_data_i;
   assign key_out_last_o = res_last_i;
   assign key_out_status_o = res_status_i;
 
