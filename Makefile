@@ -128,7 +128,7 @@ test-top:
 	@JOBS=$(JOBS) TOP_SEED=2 scripts/top_tests.sh c1_w64
 
 # PROOFS AND MUTANTS
-FORMAL_PROOFS := shift zero algebra bezout bezout_w12 bezout_w16 termination ctl_upset ct order_cpl order_ring order_abort order_pdr
+FORMAL_PROOFS := shift zero algebra bezout bezout_w12 bezout_w16 termination ctl_upset ct order_cpl order_ring order_abort order_pdr key_out
 
 formal: results-clear
 	@$(RUN) formal_ring_step $(PYTHON) formal/ring_step.py
@@ -136,7 +136,7 @@ formal: results-clear
 	@scripts/summary.sh
 
 # Proofs that finish within three minutes on two cores, run by make ci.
-FORMAL_CI_PROOFS := shift zero algebra ctl_upset order_cpl order_ring
+FORMAL_CI_PROOFS := shift zero algebra ctl_upset order_cpl order_ring key_out
 
 formal-ci: results-clear formal-quick summary
 

@@ -973,6 +973,10 @@ termination case0 to case7  a or b is zero within N_ct(8) = 14 updates,   abc bm
 ctl_upset                   The op register stays one-hot, delta keeps    smtbmc yices,   unbounded    1 s           PASS
                             its parity and the upset flag of ``slx_ctl``  2-induction
                             stays clear, for any input (W = 8)
+key_out prove, cover        A kept result packet falls before ready only  smtbmc yices,   unbounded,   23 s          PASS
+                            at its deadline, later words are discarded,   k-induction     base 16
+                            KEY_ABANDONED counts once, and the final
+                            word goes within KEY_TIMEOUT + words + gaps
 ct valid, errors            Two cores in constant-time mode on different  abc bmc3        104          37 min        PASS
                             operands take, finish and release in the                                   (valid),
                             same cycles, and the first result comes by                                 30 min
@@ -997,6 +1001,20 @@ not decided it at W = 16 after 10 minutes. The times in the table come from
 of the harness, a copy of ``slx_red_bezout`` that shifts b0 by one place
 instead of two for the multiple 4*b0 fails Step in the W = 12 induction step
 within 4 s.
+
+``key_out`` drives ``slx_key`` alone with one core and two contexts, and
+it follows Result timeout in the interface specification. The result slots
+and the key manager are free inputs. A result word stays until it is
+taken, a packet has one ID and at most four words, and its ID is in use
+and no longer on ``key_req``. KEY_TIMEOUT is free in every cycle. The
+harness counts a credit from ``max(KEY_TIMEOUT, 1)`` at the first offer, adds one for
+each word taken or cycle without a word and subtracts one per cycle, and
+the progress property is that a word is taken whenever the credit is zero.
+The base case of 16 steps reaches a four-word packet cut at a deadline of 7.
+As a check of the harness, a copy of ``slx_key`` whose result timer is
+loaded with KEY_TIMEOUT instead of KEY_TIMEOUT - 1 fails the base case at
+step 5, and one whose timer stops while ``key_out_ready_i`` is low fails it
+at step 6.
 
 Bezout identities
 ~~~~~~~~~~~~~~~~~

@@ -100,7 +100,7 @@ the standard classes are compiled once per run.
 | `make mutant-proofs` | SymbiYosys miters of surviving mutants against the RTL, one check per row, part of `make ci` |
 | `make coverage` | The unit, core and top-level tests of `make test` built with coverage, then the line, branch and cover point check that `make ci` also runs |
 | `make formal` | The z3 ring step and every SymbiYosys proof at W = 8 to 16, up to 45 minutes per proof (the constant-time proof about 37), with the abort proof `order_abort` and the unbounded ordering and abort attempts of `order_pdr` (30 minutes) run only here (not part of `make ci`) |
-| `make formal-ci` | The proofs that finish in minutes (shift, zero, algebra, the z3 ring step, ctl_upset, order_cpl at depth 13, order_ring at depth 16), part of `make ci` |
+| `make formal-ci` | The proofs that finish in minutes (shift, zero, algebra, the z3 ring step, ctl_upset, order_cpl at depth 13, order_ring at depth 16, key_out), part of `make ci` |
 | `make perf` | Target figures on the core harness and the sustained top-level load |
 | `make faults` | Single-bit upset campaign at W = 64 and 1,024 |
 | `make nct` | Constant-time bound study (exhaustive and adversarial) |
@@ -196,8 +196,8 @@ tap, fill and hold buffer cells):
 | `slx_chk` | W = 64 | 85,045 | +32.2 | +3.1 | +617.4 | +29.2 | 0 |
 
 The proofs, with their engine, depth and wall-clock time as last run on the
-final RTL (`make formal-ci` runs the first five and `order_cpl` and
-`order_ring` in `make ci`):
+final RTL (`make formal-ci` runs the first five, `order_cpl`, `order_ring`
+and `key_out` in `make ci`):
 
 | Proof | Property | Engine | Depth | Time | Result |
 |---|---|---|---|---|---|
@@ -215,6 +215,7 @@ final RTL (`make formal-ci` runs the first five and `order_cpl` and
 | `ct` | two cores in constant-time mode on different operands take, finish and release in the same cycles, W = 8 | abc bmc3 | 104 | 2,190 s (valid), 1,780 s (errors) | PASS |
 | `order_cpl` | exactly-once, in-order records of `slx_cpl_reorder`, two contexts | abc bmc3 | 13 | 37 s | PASS |
 | `order_ring` | exactly-once, in-order dispatch and records of `slx_ring`, two contexts, small rings | smtbmc yices | 16 | 7 s | PASS |
+| `key_out` | a kept result packet of `slx_key` is cut only at its deadline, later words are discarded and counted once, and it ends within KEY_TIMEOUT + words + gaps | smtbmc yices, k-induction | unbounded | 23 s | PASS |
 | `order_abort` | AbortEnds on the `order_ring` harness, 27 cycles (one-cycle read DMA) and 43 cycles | smtbmc yices, k-induction | 29, 45 | 2,585 s and 1,753 s | PASS |
 | `order_pdr` | `order_cpl` and `order_ring` properties unbounded | abc pdr | none | 1,033 s (cpl), 30 min limit (ring) | PASS (cpl), undecided (ring) |
 
