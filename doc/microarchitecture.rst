@@ -98,6 +98,7 @@ slx_regs
    input  logic                        sweep_done_i,
    input  logic                        debug_en_i,     // synchronized strap
    input  logic                        key_dropped_i,  // pulse per key word dropped
+   input  logic                        key_abandoned_i, // pulse per abandoned packet
    input  logic            [NC-1:0]    core_secret_i,  // secret job staged, running or zeroizing
    input  logic            [NC-1:0]    secret_offer_i, // secret job offered by slx_ring, not staged
    output slx_dbg_req_t    [NC-1:0]    dbg_req_o,
@@ -433,6 +434,7 @@ slx_cpl
    output logic            [63:0]      key_data_o,
    output logic                        key_last_o,
    output slx_status_e                 key_status_o,
+   input  logic                        key_drop_i,       // word discarded after its deadline
    // error path from slx_ring
    input  logic                        err_valid_i,
    input  slx_job_t                    err_job_i,
@@ -540,7 +542,8 @@ context, so two paths avoid the packet engine's queue:
   queue and the slots.
 - A secret slot whose context is aborting posts its record at once and
   keeps its packet and clearing. The slot is freed when the clearing ends,
-  without a second record. A slot already being cleared posts as usual.
+  without a second record. A slot already being cleared, or whose packet
+  has been cut at its deadline, posts as usual after the clearing.
 - A secret job cancelled from staging arrives on the error path with
   ``key_valid`` set when its request was granted. Its packet waits in a
   register in front of the status queue, which takes it in turn with the
@@ -586,6 +589,7 @@ slx_key
    input  logic            [NX-1:0]    abort_i,
    input  logic            [31:0]      key_timeout_i,
    output logic                        dropped_o,        // one pulse per dropped word
+   output logic                        abandoned_o,      // one pulse per abandoned packet
    // staging slots, one request and one word channel per core
    input  logic            [NC-1:0]    stage_req_valid_i,
    ...                                                   // slot, ctx, handle, words
@@ -599,17 +603,18 @@ slx_key
    input  logic                        res_valid_i,
    output logic                        res_ready_o,
    ...                                                   // id_valid, id, data, last, status
+   output logic                        res_drop_o,       // word discarded after its deadline
    // and the key port of slx_top
 
 ``slx_key`` keeps an entry per staging slot (``2*NUM_CORES``) and a table of
 the 16 IDs. A round-robin pick among the cores' slots that need an ID grants
 the lowest free ID and loads the single request register, in the same cycle
 as the grant. An ID stays in use until the last word of its result packet
-has left. The staging slots and result slots hold at most four IDs per core,
-so 16 IDs cover four cores. The status-only packet of an ABORTED job takes
-no slot and keeps its ID until it is sent, so while the key result stream
-is stalled such packets can hold every ID, and a request then waits for one
-to be freed. The search skips the ID of a
+has left or been discarded. The staging slots and result slots hold at most
+four IDs per core, so 16 IDs cover four cores. The status-only packet of an
+ABORTED job takes no slot and keeps its ID until it is sent or abandoned, so
+while the key result stream is stalled such packets can hold every ID, and a
+request then waits for the result timeout to free one. The search skips the ID of a
 word waiting on ``key_in``, because that word can belong to the request that
 last held the ID. With four cores and every other ID in use the grant then
 waits for the word to be taken.
@@ -631,6 +636,25 @@ waits for the word to be taken.
   which is then discarded, as is the result of a job that never got an ID.
 - The result stream passes straight from ``slx_cpl`` to the port, with no
   storage in ``slx_key``.
+- One down-counter times the packet on the result stream. While no packet
+  is open it is loaded with ``max(KEY_TIMEOUT, 1) - 1`` in every cycle, and
+  the first offered word of a packet whose ID was sent opens the packet, so
+  the counter reaches zero in the deadline cycle. At zero,
+  ``key_out_valid_o`` is masked, ``key_out_data_o`` is forced to zero and
+  ``res_ready_o`` is forced high. The rest of the packet then leaves the
+  word FIFO of ``slx_cpl_key`` at one word per cycle, each marked by
+  ``res_drop_o``. The FIFO refills as after a taken word, so the discard has
+  no gaps, and the pop of the final word frees the ID as for a sent packet.
+  ``abandoned_o`` pulses in the next cycle.
+- ``slx_cpl_key`` sets a flag on the first dropped word of a packet and
+  clears it when the next packet starts. From that word on, ``cut_o`` keeps
+  ``slx_cpl_slots`` from posting the slot's record early, and the flag goes
+  with the packet end, where it turns a DONE record of the slot into
+  KEY_ERROR. The record is then posted after the clearing as usual. Packets
+  from the status queue have no slot and change no record.
+
+The deadline counts from the first word, so a packet longer than KEY_TIMEOUT
+words is cut even when the key manager takes a word in every cycle.
 
 The stage never requests an ID for a slot whose context is being aborted in
 that cycle, which ``slx_key`` asserts. ``slx_ring`` does not dispatch any
