@@ -200,7 +200,9 @@ Errors, timeout and abort
   ``key_out`` is sent whole unless it reaches its deadline, as given under
   Result timeout.
 - A record of an aborting context waits for no result packet, neither one
-  of another context nor one of its own. The packet of an ABORTED job, and
+  of another context nor one of its own, except that a record whose own
+  packet has been cut waits for the discard and the slot clearing (see
+  Result timeout). The packet of an ABORTED job, and
   the packet of any secret job whose context is aborting, may go out after
   the job's record and after the context has left ABORTING. An abort
   therefore ends within the abort bound however long ``key_out_ready_i``
@@ -258,11 +260,15 @@ least one cycle, so the key manager always sees the packet start.
   final word, and a request can carry it again from cycle ``d + n + 1``.
 - The job's result slot is then cleared as after any secret packet, and the
   job's record is posted after the clearing. A record that would read DONE
-  reads KEY_ERROR, and FAULT is kept. A record posted ahead of its packet,
-  because the job's context was aborting, keeps its status if it was posted
-  in cycle ``d - 1`` or earlier. From cycle ``d`` on it waits for the
-  clearing. The status-only packets of ABORTED jobs and of jobs cancelled in
-  staging are abandoned in the same way, and their records are unchanged.
+  reads KEY_ERROR, and FAULT is kept. The status-only packets of ABORTED
+  jobs and of jobs cancelled in staging are abandoned in the same way, and
+  their records are unchanged.
+- While the job's context is aborting, its record is not held for the
+  packet and can be taken for posting before the cut. It then reads DONE
+  although the packet is later cut. From cycle ``d`` on it waits for the
+  clearing and reads KEY_ERROR. Either status can therefore be seen for a
+  secret job whose context was aborting while its packet was cut, and
+  exactly one record is posted in both cases.
 - KEY_ABANDONED (offset 0x028, RO, wraps at 2^32) counts abandoned packets.
   It increments one cycle after the final word of the packet is discarded.
 - The key manager must drop the words that it has taken of an abandoned
@@ -346,7 +352,8 @@ Core registers, CPA, checker   Before the core hands its result on       ``Z_cor
 
 A staging slot takes no new job and a result slot takes no new result until
 their clearing ends. The record of a secret job is posted after its result
-slot is cleared, except while its context is aborting. An ABORTED job takes
+slot is cleared, except while its context is aborting and the packet has
+not been cut. An ABORTED job takes
 no result slot, so nothing is cleared for it there. Because all three counts depend only on W, a constant-time
 secret job keeps a cycle count that depends only on opcode, declared width
 and the timing of the key manager.
@@ -887,7 +894,9 @@ Writing CTX_CTRL.abort moves an ACTIVE or ERROR context to ABORTING.
   context stopped after such an error clears enable once it is idle.
 - An abort never cuts a result packet of the context that has started on
   the key result stream, and it waits for no packet of the context, as
-  given under Errors, timeout and abort.
+  given under Errors, timeout and abort. Only a packet cut at its deadline
+  holds its record for the discard and the slot clearing, as given under
+  Result timeout.
 
 Abort bound
 ~~~~~~~~~~~
@@ -1000,7 +1009,8 @@ Where requests meet on one address or resource the outcome is:
   that ID: the word is dropped, as given under Errors, timeout and abort.
 - A record of an aborting context against a result packet stalled on
   ``key_out``, of its own context or of another: the record is posted
-  without waiting, as given under Errors, timeout and abort.
+  without waiting, as given under Errors, timeout and abort, unless its
+  own packet has been cut, as given under Result timeout.
 - A job of any context against secret results that fill both result slots
   of its core while ``key_out`` is stalled: the job waits, as given under
   Result slots.
