@@ -133,6 +133,11 @@ Result slots of a core at the ports                result_slots      W held, two
 Stale word against a request that needs its ID     key_stale_reuse   all IDs held on a stalled result stream, one freed a round
 Key words and request at the timeout deadline      key_timeout_edge  final word and last two words from -5 to +3 cycles, request
                                                                      taken -2 to 0 cycles from the deadline, withdrawn after it
+Result packets cut while key_out is stuck          key_out_stuck     both slots of every core secret, public jobs of two
+                                                                     contexts behind, slot wait bound, cleared banks read zero,
+                                                                     and in key_out_stuck_mid after three words of a packet
+Abort beside a packet cut at its deadline          key_out_abort     abort within its bound, packet cut at f + KEY_TIMEOUT,
+                                                                     ABORTED and other-context packets cut behind it
 Zeroization after secret jobs                      zeroize           DONE, zero operand, not invertible, key error, aborted
                                                                      staged and in the core, beside a halted public job
 Interrupt coalescing by count and timeout          irq               count 0 and 1, timeout 0, count first, timer first,

@@ -192,6 +192,7 @@ class slx_tb_env extends slx_tb_mem_watch;
       lite.expect_read(REG_JOBS_DONE, posted);
       lite.expect_read(REG_JOBS_ERROR, posted_error);
       lite.expect_read(REG_FAULTS, 0);
+      lite.expect_read(REG_KEY_ABANDONED, key.abandoned);
     end
     if (!mem.idle()) slx_tb_error("memory transfers still open at the end");
   endtask

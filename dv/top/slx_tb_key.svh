@@ -67,6 +67,11 @@ class slx_tb_key_request;
   bit stale_sent;
   longint unsigned hold_start;  // edge from which the final result word was held
   int unsigned stale_waited_edges;  // edges that word had been on the stream by then
+  longint unsigned offered;  // f, first edge with key_out_valid_o high for the packet
+  longint unsigned deadline;  // d, f plus KEY_TIMEOUT as it was at f
+  bit abandoned;  // packet cut at its deadline
+  int unsigned left;  // words of the cut packet discarded inside the engine
+  int unsigned record_before;  // status the record was expected to carry before the cut
 endclass
 
 class slx_tb_key;
@@ -82,10 +87,11 @@ class slx_tb_key;
   int unsigned req_stall = 20;  // percent of cycles with a ready low or a word held back
   int unsigned in_gap = 20;
   int unsigned out_stall = 20;
-  int unsigned timeout = 32'h0010_0000;  // KEY_TIMEOUT as the tests set it
+  int unsigned timeout = 32'h0010_0000;  // KEY_TIMEOUT as the tests set it, for requests and result packets
   bit aborting;  // a context abort is under way
   bit out_hold;  // result stream held with ready low
   bit hold_armed;  // hold the stream once the next result word is taken
+  int unsigned hold_after;  // hold the stream once this many more result words are taken
   int req_edge = -1;  // edge, counted from the rise of a request, at which it is taken, when not negative
 
   // PLANS AND REQUESTS
@@ -115,6 +121,18 @@ class slx_tb_key;
   bit stale_ids[int unsigned];  // IDs of stale words taken, until a request carries one again
   longint unsigned stale_taken_at;  // edge at which the last stale word was taken
   int unsigned stale_taken_edges;  // edges that word had been on the stream
+
+  // RESULT DEADLINE
+  slx_tb_key_request out_request;  // packet on key_out, from its first edge to its end
+  int out_packet_id = -1;  // ID of that packet, also when it has no open request
+  longint unsigned out_first;  // f of that packet
+  longint unsigned out_deadline;  // d of that packet
+  bit [7:0] out_status;  // status offered at f
+  bit out_gap;  // a low valid before d has been reported for that packet
+  int unsigned abandoned;  // packets cut since reset, as KEY_ABANDONED counts them
+  int unsigned abandoned_unseen;  // of these, packets never offered because KEY_TIMEOUT was 0
+  slx_tb_key_request cut_requests[$];  // requests whose packet was cut, since reset
+  int unsigned late_records;  // cut slot packets whose record was posted ahead and kept its status
 
   // IN FLIGHT
   bit in_driven;
@@ -209,6 +227,8 @@ class slx_tb_key;
   // Every request answered and every plan used.
   function void finish();
     foreach (open[i])
+    if (open[i] != null && timeout == 0 && open[i].offered == 0) abandon_unseen(open[i]);
+    foreach (open[i])
     if (open[i] != null)
       slx_tb_error($sformatf("key request ID %0d (handle %h) has no result packet", i, open[i].handle));
     foreach (plans[handle])
@@ -222,6 +242,9 @@ class slx_tb_key;
                   stale_waited,
                   stale_beside
                   ));
+    if (abandoned != 0)
+      slx_tb_note($sformatf("key port: %0d result packets abandoned, %0d never offered, %0d records posted ahead",
+                            abandoned, abandoned_unseen, late_records));
     slx_tb_note($sformatf(
                 "key port: %0d requests, %0d withdrawn, at most %0d open, %0d words dropped, %0d AXI write beats and %0d register reads watched for %0d secret words",
                 requests.size(),
@@ -292,6 +315,13 @@ class slx_tb_key;
     last_word_id  = -1;
     in_word_edges = 0;
     stale_ids.delete();
+
+    out_request = null;
+    out_packet_id = -1;
+    abandoned = 0;
+    abandoned_unseen = 0;
+    cut_requests.delete();
+    late_records = 0;
   endfunction
 
   function void drive_idle();
@@ -367,10 +397,12 @@ class slx_tb_key;
   endfunction
 
   // RESULT PACKETS
-  function void check_packet(slx_tb_key_request request);
+  // A cut packet is checked only for its status and the words it had sent.
+  function void check_packet(slx_tb_key_request request, bit cut = 0);
     slx_tb_key_plan plan = request.plan;
     slx_tb_job job = plan.job;
     int unsigned expected;
+    int unsigned length;
     string where;
     if (job == null) return;
     where = $sformatf("%s: key result ID %0d", job.describe(), request.id);
@@ -380,9 +412,10 @@ class slx_tb_key;
       slx_tb_error($sformatf("%s status %h, expected %h", where, request.status, expected));
       return;
     end
-    if (request.packet.size() != packet_words(job, expected)) begin
-      slx_tb_error($sformatf("%s has %0d words, expected %0d", where, request.packet.size(), packet_words(job, expected)
-                   ));
+    length = packet_words(job, expected);
+    if (cut ? request.packet.size() >= length : request.packet.size() != length) begin
+      slx_tb_error($sformatf("%s has %0d words%s, expected %0d", where, request.packet.size(), cut ? " when cut" : "",
+                             length));
       return;
     end
     foreach (request.packet[i]) begin
@@ -403,8 +436,11 @@ class slx_tb_key;
     if (request.plan.job != null)
       slx_tb_cover_note(COVER_KEY_PACKET, request.plan.mode, request.status, request.plan.job.control,
                         request.packet.size() == 1);
+    retire(request);
+  endfunction
 
-    // words still to come for this ID become words of a closed ID
+  // Words still to come for an ended request become words of a closed ID.
+  function void retire(slx_tb_key_request request);
     if (in_driven && in_owner == request) begin
       void'(request.stream.pop_front());
       in_owner = null;
@@ -418,6 +454,109 @@ class slx_tb_key;
     request.stream.delete();
     for (int unsigned i = 0; i < request.plan.late; i++)
     extra.push_back('{request.id, {rng.next32(), rng.next32()}, i + 1 == request.plan.late, 1'b0, 1'b1, 1'b0});
+  endfunction
+
+  // ABANDONED PACKETS
+  // The words not taken by d - 1 are discarded one per cycle from d, and the
+  // ID is free in the cycle of the last discard, as at a final handshake.
+  function void abandon(slx_tb_key_request request, longint unsigned cut_edge);
+    slx_tb_job job = request.plan.job;
+    int unsigned total;
+    if (request.packet.size() == 0) request.status = out_status;
+    total = job != null ? packet_words(job, request.status) : request.packet.size() + 1;
+    request.abandoned = 1;
+    request.deadline = cut_edge;
+    request.left = total > request.packet.size() ? total - request.packet.size() : 1;
+    request.last_out = cut_edge + request.left - 1;
+    request.closed = 1;
+    freed[request.id] = request.last_out;
+    open[request.id] = null;
+    abandoned++;
+    cut_requests.push_back(request);
+    check_packet(request, 1);
+    expect_cut_record(request);
+    retire(request);
+  endfunction
+
+  // With KEY_TIMEOUT at 0 no word of a packet is offered, so its end is seen
+  // only when the ID comes back on a request or at the end of the test.
+  function void abandon_unseen(slx_tb_key_request request);
+    request.abandoned = 1;
+    request.closed = 1;
+    request.status = request.plan.status;
+    freed[request.id] = 0;
+    open[request.id] = null;
+    abandoned++;
+    abandoned_unseen++;
+    cut_requests.push_back(request);
+    expect_cut_record(request);
+    retire(request);
+  endfunction
+
+  // A slot packet turns its record into KEY_ERROR. The status-only packet of
+  // an aborted or cancelled job, and a record posted ahead while its context
+  // was aborting, keep the record as it was. While an abort is under way the
+  // record may still be posted ahead after d, so either status is taken then.
+  function void expect_cut_record(slx_tb_key_request request);
+    slx_tb_job job = request.plan.job;
+    if (job == null) return;
+    request.record_before = job.exp_status;
+    if (request.status == ST_ABORTED) return;
+    if (job.record_cycle != 0) begin
+      late_records++;
+      return;
+    end
+    if (aborting) job.may_key_error = 1;
+    else job.exp_status = ST_KEY_ERROR;
+  endfunction
+
+  // Edge e shows key_out as it was in cycle e. A packet starts at the first
+  // edge with valid high. Valid stays high through d - 1 until the final word
+  // is taken, and is low at d unless the final word went at d - 1 or earlier.
+  function bit track_packet();
+    bit cut = 0;
+    if (out_packet_id >= 0 && slx_tb_cycle == out_deadline) begin
+      if (vif.out_valid_q) begin
+        if (vif.out_fire_q && vif.out_q[8])
+          slx_tb_error($sformatf("key result ID %0d: final word taken at its deadline f + %0d (f %0d)", out_packet_id,
+                                 out_deadline - out_first, out_first));
+        else
+          slx_tb_error($sformatf("key result ID %0d still offered at its deadline f + %0d (f %0d)", out_packet_id,
+                                 out_deadline - out_first, out_first));
+        out_deadline = '1;
+      end else begin
+        cut = 1;
+        if (out_request != null) abandon(out_request, slx_tb_cycle);
+        else abandoned++;
+        out_request   = null;
+        out_packet_id = -1;
+      end
+    end else if (out_packet_id >= 0 && !vif.out_valid_q && !out_gap) begin
+      slx_tb_error($sformatf("key result ID %0d: key_out_valid_o low at f + %0d, before its final word and d", out_packet_id,
+                             slx_tb_cycle - out_first));
+      out_gap = 1;
+    end
+
+    if (out_packet_id < 0 && vif.out_valid_q) begin
+      out_packet_id = vif.out_q[76:73];
+      out_request = open[out_packet_id];
+      out_first = slx_tb_cycle;
+      out_deadline = slx_tb_cycle + timeout;
+      out_status = vif.out_q[7:0];
+      out_gap = 0;
+      if (out_request != null) begin
+        out_request.offered  = out_first;
+        out_request.deadline = out_deadline;
+      end
+      if (timeout == 0) slx_tb_error($sformatf("key result ID %0d offered with KEY_TIMEOUT 0", out_packet_id));
+    end else if (out_packet_id >= 0 && vif.out_valid_q && vif.out_q[76:73] != out_packet_id) begin
+      slx_tb_error($sformatf("key result ID %0d offered inside the packet of ID %0d", vif.out_q[76:73], out_packet_id));
+    end
+    if (out_packet_id >= 0 && vif.out_fire_q && vif.out_q[8]) begin
+      out_request   = null;
+      out_packet_id = -1;
+    end
+    return cut;
   endfunction
 
   function void take_result(bit [76:0] fields);
@@ -444,11 +583,14 @@ class slx_tb_key;
     if (check_reissue && appears && last_word_id >= 0 && vif.req_q[41:38] == last_word_id)
       slx_tb_error($sformatf("key request with ID %0d appears an edge after a word with that ID", last_word_id));
 
+    if (appears && timeout == 0 && open[vif.req_q[41:38]] != null && open[vif.req_q[41:38]].offered == 0)
+      abandon_unseen(open[vif.req_q[41:38]]);
+
     // an ID is issued again from the second cycle after its packet ended
     if (appears && open[vif.req_q[41:38]] != null)
       slx_tb_error($sformatf("key request with ID %0d issued while its result packet is not sent", vif.req_q[41:38]));
     else if (appears && freed[vif.req_q[41:38]] != 0 && slx_tb_cycle < freed[vif.req_q[41:38]] + 2)
-      slx_tb_error($sformatf("key request with ID %0d issued in the cycle after its result packet ended",
+      slx_tb_error($sformatf("key request with ID %0d issued before the second cycle after its ID was freed",
                              vif.req_q[41:38]));
 
     last_word_id = in_driven ? in_word.id : -1;
@@ -466,7 +608,7 @@ class slx_tb_key;
     if (stale_id >= 0 && vif.req_valid_q && vif.req_q[41:38] == stale_id)
       slx_tb_error($sformatf("key request with ID %0d issued while a stale word with that ID waits", stale_id));
     if (stale_id >= 0 && !vif.in_fire_q) stale_waited++;
-    if (out_held && (!vif.out_valid_q || vif.out_q != out_last))
+    if (!track_packet() && out_held && (!vif.out_valid_q || vif.out_q != out_last))
       slx_tb_error("key result word changed or dropped before ready");
     // a request may be withdrawn only by an abort or a timeout
     if (req_held && vif.req_valid_q && vif.req_q != req_last) slx_tb_error("key request changed before ready");
@@ -508,6 +650,10 @@ class slx_tb_key;
     if (vif.out_fire_q && hold_armed) begin
       out_hold   = 1'b1;
       hold_armed = 1'b0;
+    end
+    if (vif.out_fire_q && hold_after != 0) begin
+      hold_after--;
+      if (hold_after == 0) out_hold = 1'b1;
     end
     if (vif.req_fire_q) accept(vif.req_q);
   endfunction

@@ -39,7 +39,9 @@ class slx_tb_key_race_tests extends slx_tb_abort_tests;
   // latency. Served jobs follow each round to take the freed ID again.
   task test_stale_behind_ready(slx_tb_stale_hold_e hold);
     string name = hold == STALE_BEFORE_FREE ? "key_stale_wait" : "key_stale_held";
-    int unsigned timeout = 300;
+    // KEY_TIMEOUT also cuts a held result packet, so it is kept above the
+    // hold limit of the model and only the silent request times out.
+    int unsigned timeout = 1000;
     int unsigned rounds = 24;
     int unsigned reached = 0;
     if (env.num_ctx < 2) begin

@@ -35,6 +35,7 @@ package slx_tb_pkg;
   localparam bit [11:0] REG_COAL_TIMEOUT = 12'h01C;
   localparam bit [11:0] REG_KEY_TIMEOUT = 12'h020;
   localparam bit [11:0] REG_KEY_DROPPED = 12'h024;
+  localparam bit [11:0] REG_KEY_ABANDONED = 12'h028;
   localparam bit [11:0] REG_JOBS_DONE = 12'h030;
   localparam bit [11:0] REG_JOBS_ERROR = 12'h034;
   localparam bit [11:0] REG_FAULTS = 12'h038;
@@ -132,6 +133,17 @@ package slx_tb_pkg;
   int unsigned slx_tb_clear_count[CoresMax];  // secret results read
   int unsigned slx_tb_clear_dirty[CoresMax];  // nonzero registers among them
   int unsigned slx_tb_clear_registers;  // registers of one read
+
+  // RESULT HANDOVER WATCH
+  // The testbench module logs every result that a core offers to the
+  // completion unit, from the first cycle of the offer to its handshake.
+  typedef struct {
+    longint unsigned first;  // edge closing the first cycle of the offer
+    longint unsigned taken;  // edge of the handshake, zero while it waits
+    bit secret;
+  } slx_tb_offer_t;
+
+  slx_tb_offer_t slx_tb_offers[CoresMax][$];
 
   // COVERAGE EVENTS
   // The classes queue what they see, and the covergroups of the top module

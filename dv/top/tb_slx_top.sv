@@ -172,6 +172,30 @@ module tb_slx_top #(
   `include "slx_tb_cover.svh"
   `include "slx_tb_zero.svh"
 
+  // RESULT HANDOVER WATCH
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_offer
+    logic valid_q;
+    logic ready_q;
+    logic secret_q;
+    bit   offering;
+
+    always @(posedge clk) begin
+      valid_q  <= u_top.res_done_valid[core] === 1'b1;
+      ready_q  <= u_top.res_done_ready[core] === 1'b1;
+      secret_q <= u_top.res_done[core].job.secret === 1'b1;
+    end
+
+    always @(negedge clk) begin
+      if (!ctl.rst_n) begin
+        offering = 1'b0;
+      end else if (valid_q) begin
+        if (!offering) slx_tb_offers[core].push_back('{slx_tb_cycle, 0, secret_q});
+        offering = !ready_q;
+        if (ready_q) slx_tb_offers[core][$].taken = slx_tb_cycle;
+      end
+    end
+  end
+
   // TEST
   longint unsigned watchdog;
   string test_name;

@@ -14,6 +14,7 @@ module slx_cpl_cover
     input logic                                      key_ready_i,
     input logic                                      key_last_o,
     input slx_status_e                               key_status_o,
+    input logic                                      key_drop_i,
     input logic                                      err_valid_i,
     input slx_job_t                                  err_job_i,
     input logic                                      err_ready_o,
@@ -66,6 +67,16 @@ module slx_cpl_cover
       bins stalled = {2'b10};
       bins taken = {2'b11};
     }
+    key_drop: coverpoint key_last_o iff (key_valid_o && key_ready_i && key_drop_i) {
+      bins middle = {1'b0};
+      bins final_word = {1'b1};
+    }
+    key_drop_status: coverpoint key_status_o iff (key_valid_o && key_ready_i && key_drop_i &&
+                                                  key_last_o) {
+      bins done = {ST_DONE};
+      bins zero_operand = {ST_ZERO_OPERAND};
+      bins aborted = {ST_ABORTED};
+    }
     key_status: coverpoint key_status_o iff (key_valid_o && key_ready_i && key_last_o) {
       bins done = {ST_DONE};
       bins not_invertible = {ST_NOT_INVERTIBLE};
@@ -109,6 +120,7 @@ bind slx_cpl slx_cpl_cover #(
     .key_ready_i(key_ready_i),
     .key_last_o(key_last_o),
     .key_status_o(key_status_o),
+    .key_drop_i(key_drop_i),
     .err_valid_i(err_valid_i),
     .err_job_i(err_job_i),
     .err_ready_o(err_ready_o),

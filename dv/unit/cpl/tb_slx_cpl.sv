@@ -54,6 +54,9 @@ module tb_slx_cpl;
   logic count_rerun;
   logic key_valid;
   logic key_ready;
+  logic key_take;  // the key manager takes the word
+  logic key_cut;  // the word is discarded after its deadline
+  logic key_drop;
   logic key_id_valid;
   logic [KeyIdBits-1:0] key_id;
   logic [63:0] key_data;
@@ -89,7 +92,7 @@ module tb_slx_cpl;
       .key_data_o          (key_data),
       .key_last_o          (key_last),
       .key_status_o        (key_status),
-      .key_drop_i          (1'b0),
+      .key_drop_i          (key_drop),
       .err_valid_i         (err_valid),
       .err_job_i           (err_job),
       .err_ready_o         (err_ready),
@@ -158,6 +161,7 @@ module tb_slx_cpl;
     int unsigned upset_field;  // 0 ctx, 1 seq, 2 secret, 3 key ID, else any bit
     int unsigned upset_bit;
     bit early;  // ended at dispatch, offered without waiting for a slot
+    bit key_cut;  // a word of its key packet was discarded
     bit done;
   } job_info_t;
 
@@ -177,6 +181,8 @@ module tb_slx_cpl;
   bit directed = 0;  // no aborts, cores start at once
   bit key_hold = 0;  // key port stalled
   bit back_to_back = 0;  // an early result follows the last one without a gap
+  bit cut_phase = 0;  // no aborts, short and changing key deadlines
+  logic [NUM_CTX-1:0] forced_abort = '0;  // aborts of the directed cases
 
   function automatic int unsigned ring_size(input int unsigned c);
     return 1 << cfg[c].cq_log2;
@@ -252,6 +258,7 @@ module tb_slx_cpl;
     j.upset_field = 0;
     j.upset_bit = 0;
     j.early = 0;
+    j.key_cut = 0;
     j.done = 0;
     if (j.error_path) begin
       pick = range(0, 5);
@@ -270,7 +277,7 @@ module tb_slx_cpl;
                       (j.job.ct && (j.status == ST_ZERO_OPERAND || j.status == ST_RANGE_ERROR)));
       j.rerun = chance(10);
       j.iterations = IterBits'(rand64());
-      j.upset = chance(4);
+      j.upset = chance(4) && !cut_phase;
       j.upset_field = range(0, 7);
       j.upset_bit = range(0, $bits(slx_job_t) - 1);
       for (int unsigned f = 0; f < 3; f++) begin
@@ -361,6 +368,7 @@ module tb_slx_cpl;
     j.upset_field = 0;
     j.upset_bit = 0;
     j.early = !error_path && status != ST_DONE;
+    j.key_cut = 0;
     j.done = 0;
     if (j.write_data) begin
       for (int unsigned i = 0; i < field_bytes(W) / 8; i++) j.words[0].push_back(rand64());
@@ -520,8 +528,12 @@ module tb_slx_cpl;
       abort_last <= abort;
       if (stall_phase) begin
         abort <= '1;
-      end else if (directed) begin
-        abort <= '0;
+      end else if (directed || cut_phase) begin
+        if (late_abort && key_packet_q && key_cycle + 2 == key_deadline_q) begin
+          forced_abort[late_abort_ctx] = 1'b1;
+          late_abort = 0;
+        end
+        abort <= forced_abort;
       end else begin
         for (int unsigned c = 0; c < NUM_CTX; c++) begin
           if (abort[c] && !abort_last[c] && chance(25)) abort[c] <= 1'b0;
@@ -541,9 +553,18 @@ module tb_slx_cpl;
   // (fast) or the full length of zeros (constant-time).
   always @(posedge clk) begin
     if (!rst_n) begin
-      key_ready <= 1'b0;
+      key_take <= 1'b0;
     end else begin
-      key_ready <= !stall_phase && !key_hold && chance(70);
+      key_take <= !stall_phase && !key_hold && chance(70);
+      if (key_valid && key_ready && key_drop && key_id_valid && key_busy[key_id]) begin
+        key_drops++;
+        last_drop_cycle = key_cycle;
+        if (!jobs[key_job[key_id]].key_cut) begin
+          key_cuts++;
+          if (jobs[key_job[key_id]].done) cut_after_post++;
+          jobs[key_job[key_id]].key_cut = 1;
+        end
+      end
       if (key_valid && key_ready) begin
         int unsigned words_per_field;
         int unsigned fields;
@@ -560,7 +581,9 @@ module tb_slx_cpl;
           index = key_count[key_id];
           expect_data = (j.write_data && !j.upset) ?
               j.words[index/words_per_field][index%words_per_field] : '0;
-          check(key_data == expect_data && key_status == (j.upset ? ST_FAULT : j.status) &&
+          check(
+              (key_drop || key_data == expect_data) &&
+                key_status == (j.upset ? ST_FAULT : j.status) &&
                 key_last == (index + 1 == length), $sformatf(
                 "key word %0d of ID %0d: data %h status %0d last %0d", index, key_id, key_data,
                 key_status, key_last));
@@ -572,6 +595,45 @@ module tb_slx_cpl;
           end
         end
       end
+    end
+  end
+
+  // KEY DEADLINE MODEL
+  // The drop flag follows the result timeout of the key port. The deadline is
+  // max(KEY_TIMEOUT, 1) cycles after the first cycle with key_valid_o high for
+  // the packet, with the value of that cycle, and every word from it on is
+  // taken and discarded.
+  logic [31:0] key_limit = '0;
+  bit key_limit_on = 0;
+  longint unsigned key_cycle = 0;
+  longint unsigned key_deadline_q = 0;
+  logic key_packet_q = 1'b0;
+  longint unsigned last_drop_cycle = 0;
+  int unsigned key_drops = 0;
+  int unsigned key_cuts = 0;  // packets with a discarded word
+  int unsigned cut_after_post = 0;  // of them, with the record already posted
+  int unsigned cut_records = 0;  // records turned into KEY_ERROR
+  int unsigned cut_status_records = 0;  // of them, after a status-only packet
+  int unsigned cut_fault_records = 0;
+  bit late_abort = 0;  // abort a context from cycle d - 1 of the next packet
+  int unsigned late_abort_ctx = 0;
+
+  assign key_cut   = key_valid && key_limit_on && key_packet_q && key_cycle >= key_deadline_q;
+  assign key_ready = key_take || key_cut;
+  assign key_drop  = key_cut;
+
+  always @(posedge clk) begin
+    key_cycle <= key_cycle + 1;
+    if (!rst_n) begin
+      key_packet_q <= 1'b0;
+    end else begin
+      if (key_valid && key_ready && key_last) begin
+        key_packet_q <= 1'b0;
+      end else if (key_valid && !key_packet_q) begin
+        key_packet_q   <= 1'b1;
+        key_deadline_q <= key_cycle + longint'(key_limit == 0 ? 1 : key_limit);
+      end
+      if (cut_phase) key_limit <= chance(20) ? 0 : chance(60) ? range(1, 6) : range(7, 40);
     end
   end
 
@@ -589,6 +651,9 @@ module tb_slx_cpl;
       r.status = ST_DONE;
     end
     if (j.write_fails) r.status = ST_WRITE_ERROR;
+    // A cut packet turns a DONE record into KEY_ERROR. A record checked before
+    // the cut was posted early and keeps its status.
+    if (j.key_cut && r.status == ST_DONE) r.status = ST_KEY_ERROR;
     r.flag_secret = j.job.secret;
     r.flag_rerun = j.rerun;
     r.phase = j.job.seq[log2];
@@ -656,6 +721,11 @@ module tb_slx_cpl;
             expected
             ));
       counts_expected[0]++;
+      if (j.key_cut && expected.status == ST_KEY_ERROR && j.status != ST_KEY_ERROR) begin
+        cut_records++;
+        if (!j.write_data) cut_status_records++;
+      end
+      if (j.key_cut && expected.status == ST_FAULT) cut_fault_records++;
       if (expected.status != ST_DONE) counts_expected[1]++;
       if (expected.status == ST_FAULT) counts_expected[2]++;
       if (expected.flag_rerun) counts_expected[3]++;
@@ -846,6 +916,23 @@ module tb_slx_cpl;
     end
   end
 
+  // Both banks of each result slot, all zeros, sampled every cycle
+  logic [NUM_CORES-1:0][1:0] slot_zero;
+
+  for (genvar k = 0; k < NUM_CORES; k++) begin : gen_slot_zero
+    for (genvar s = 0; s < 2; s++) begin : gen_slot
+      always @(posedge clk) begin
+        bit clean;
+        clean = 1;
+        for (int unsigned a = 0; a < (1 << (RA - 1)); a++) begin
+          if (u_dut.u_slots.gen_ram[k].gen_slot[s].gen_bank[0].u_bank.storage_q[a] != '0) clean = 0;
+          if (u_dut.u_slots.gen_ram[k].gen_slot[s].gen_bank[1].u_bank.storage_q[a] != '0) clean = 0;
+        end
+        slot_zero[k][s] <= clean;
+      end
+    end
+  end
+
   // STORED RECORDS AGAINST IN-ORDER ONES
   logic reorder_wait_start = 1'b0;
   logic reorder_wait_done;
@@ -1027,8 +1114,163 @@ module tb_slx_cpl;
       if (c >= 0) file_job(directed_job(c, ST_BAD_OPCODE, 0, 1), 0);
     end
     run_jobs(0, 20_000);
-    directed = 0;
     back_to_back = 0;
+
+    // SECRET SLOTS CUT AT THE DEADLINE
+    // Core 1 holds two secret results behind a stalled key port and a third
+    // result waits for a slot. The first packet is cut at its deadline, so its
+    // slot must be cleared and freed for the waiting result.
+    key_hold = 1;
+    key_limit_on = 1;
+    key_limit = 300;
+    begin
+      int unsigned first_job;
+      int unsigned second_job;
+      int unsigned held;
+      int unsigned cuts;
+      longint unsigned taken_at;
+      file_job(directed_job(1, ST_DONE, 1, 0), 1);
+      first_job = jobs.size() - 1;
+      file_job(directed_job(2, ST_DONE, 1, 0), 1);
+      second_job = jobs.size() - 1;
+      file_job(directed_job(3, ST_ZERO_OPERAND, 0, 0), 1);
+      held = jobs.size() - 1;
+      cuts = key_cuts;
+      for (int unsigned t = 0; t < 3000 && !(core_job[1] == held && res_done_valid[1]); t++) begin
+        @(posedge clk);
+      end
+      repeat (2) @(posedge clk);
+      check(core_job[1] == held && res_done_valid[1] && !res_slot_ready[1] && slot_zero[1] == '0,
+            "core 1 is not waiting behind two secret slots");
+      for (int unsigned t = 0; t < 3000 && key_cuts == cuts; t++) @(posedge clk);
+      for (int unsigned t = 0; t < 100 && !(key_valid && key_ready && key_last); t++) begin
+        @(posedge clk);
+      end
+      @(posedge clk);
+      check(
+          jobs[first_job].key_cut && !jobs[second_job].key_cut && core_job[1] == held &&
+            res_done_valid[1],
+          "first secret packet not cut, or the waiting result taken early");
+      repeat (3 * ((W + 2 + 127) / 128) + 3) @(posedge clk);
+      check(slot_zero[1] != '0, $sformatf(
+            "no slot of core 1 cleared %0d cycles after the cut packet ended",
+            3 * ((W + 2 + 127) / 128) + 3
+            ));
+      taken_at = 0;
+      for (int unsigned t = 0; t < 200 && taken_at == 0; t++) begin
+        if (!(core_job[1] == held && res_done_valid[1])) taken_at = key_cycle - last_drop_cycle;
+        @(posedge clk);
+      end
+      check(taken_at != 0, "the waiting result not taken after the cut slot was cleared");
+      run_jobs(0, 20_000);
+      check(jobs[second_job].key_cut && key_cuts == cuts + 2 && slot_zero[1] == '1,
+            "second secret packet not cut, or a slot of core 1 not cleared");
+      $display("cut slot of core 1 handed to the waiting result %0d cycles after the last drop",
+               taken_at);
+    end
+
+    // STATUS-ONLY PACKETS CUT
+    // An ABORTED job, a job cancelled in staging and a FAULT keep their records.
+    // A fast secret ZERO_OPERAND result has a one-word packet from a slot and
+    // its record would read DONE, so it turns into KEY_ERROR.
+    key_limit = 20;
+    begin
+      int unsigned cuts;
+      int unsigned aborted_job;
+      int unsigned cancelled_job;
+      int unsigned status_job;
+      int unsigned fault_job;
+      cuts = key_cuts;
+      file_job(directed_job(1, ST_FAULT, 1, 0), 1);
+      fault_job = jobs.size() - 1;
+      file_job(directed_job(1, ST_ABORTED, 1, 0), 0);
+      aborted_job = jobs.size() - 1;
+      file_job(directed_job(3, ST_ABORTED, 1, 1), 0);
+      cancelled_job = jobs.size() - 1;
+      file_job(directed_job(2, ST_ZERO_OPERAND, 1, 0), 2);
+      status_job = jobs.size() - 1;
+      run_jobs(0, 20_000);
+      check(
+          key_cuts == cuts + 4 && jobs[aborted_job].key_cut && jobs[cancelled_job].key_cut &&
+            jobs[status_job].key_cut && jobs[fault_job].key_cut,
+          $sformatf("%0d of 4 status-only packets cut", key_cuts - cuts));
+    end
+
+    // A packet that ends before its deadline keeps its record
+    key_hold  = 0;
+    key_limit = 2000;
+    begin
+      int unsigned cuts;
+      cuts = key_cuts;
+      file_job(directed_job(1, ST_DONE, 1, 0), 2);
+      file_job(directed_job(2, ST_DONE, 1, 0), 0);
+      run_jobs(0, 20_000);
+      check(key_cuts == cuts, "a packet cut before its deadline");
+    end
+
+    // EARLY RECORD OF AN ABORTING CONTEXT
+    // The record is posted ahead of its held packet and keeps its status when
+    // the packet is cut later.
+    key_hold = 1;
+    key_limit = 400;
+    forced_abort[2] = 1'b1;
+    begin
+      int unsigned cuts;
+      int unsigned posted;
+      int unsigned early_job;
+      cuts   = key_cuts;
+      posted = cut_after_post;
+      file_job(directed_job(2, ST_DONE, 1, 0), 0);
+      early_job = jobs.size() - 1;
+      for (int unsigned t = 0; t < 5000 && key_cuts == cuts; t++) @(posedge clk);
+      check(key_cuts == cuts + 1 && cut_after_post == posted + 1 && jobs[early_job].key_cut,
+            "the early record was not posted before its packet was cut");
+      run_jobs(0, 20_000);
+    end
+    forced_abort = '0;
+    repeat (5) @(posedge clk);
+
+    // An abort that starts in cycle d - 1 counts from cycle d, so the record
+    // waits for the clearing and reads KEY_ERROR.
+    key_limit = 60;
+    late_abort_ctx = 3;
+    late_abort = 1;
+    begin
+      int unsigned posted;
+      int unsigned late_job;
+      posted = cut_after_post;
+      file_job(directed_job(3, ST_DONE, 1, 0), 0);
+      late_job = jobs.size() - 1;
+      run_jobs(0, 20_000);
+      check(jobs[late_job].key_cut && !late_abort && cut_after_post == posted,
+            "record of a context aborted at the deadline posted before the cut");
+    end
+    forced_abort = '0;
+    key_hold = 0;
+    key_limit_on = 0;
+    directed = 0;
+
+    // Random jobs meet short deadlines that change every cycle, with no abort.
+    begin
+      int unsigned cuts;
+      cuts = key_cuts;
+      cut_phase = 1;
+      key_limit_on = 1;
+      run_jobs(400, 400_000);
+      cut_phase = 0;
+      key_limit_on = 0;
+      check(key_cuts > cuts + 10, $sformatf(
+            "only %0d packets cut in the random phase", key_cuts - cuts));
+    end
+    check(cut_records > 5 && cut_status_records > 0 && cut_fault_records > 0, $sformatf(
+          "%0d KEY_ERROR records after a cut, %0d of them after a status-only packet, %0d FAULT",
+          cut_records,
+          cut_status_records,
+          cut_fault_records
+          ));
+    $display(
+        "key packets cut %0d, words discarded %0d, KEY_ERROR records %0d (%0d status-only), FAULT kept %0d, cut after an early record %0d",
+        key_cuts, key_drops, cut_records, cut_status_records, cut_fault_records, cut_after_post);
     check(slot_waits > 0 && late_takes > 0 && bypass_waits > 0, $sformatf(
           "%0d cycles waiting for a slot, %0d late takes, %0d cycles waiting for the bypass",
           slot_waits, late_takes, bypass_waits));

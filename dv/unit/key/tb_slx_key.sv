@@ -85,6 +85,7 @@ module tb_slx_key;
   logic [63:0] key_out_data;
   logic key_out_last;
   logic [7:0] key_out_status;
+  logic [31:0] key_timeout;
 
   slx_key #(
       .NUM_CORES(NC),
@@ -93,7 +94,7 @@ module tb_slx_key;
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .abort_i           (abort),
-      .key_timeout_i     (32'(Timeout)),
+      .key_timeout_i     (key_timeout),
       .dropped_o         (dropped),
       .abandoned_o       (abandoned),
       .stage_req_valid_i (req_valid),
@@ -202,6 +203,7 @@ module tb_slx_key;
     logic key_in_last;
     logic res_valid;
     logic [KeyIdBits-1:0] res_id;
+    logic [31:0] key_timeout;
   } drive_t;
 
   drive_t drive;
@@ -225,6 +227,18 @@ module tb_slx_key;
     assign req_valid[c] = req_want[c] && !abort[req_ctx[c]];
   end
 
+  // Result words queued by the directed cases, presented back to back
+  typedef struct {
+    logic key_valid;
+    logic [KeyIdBits-1:0] id;
+    logic [63:0] data;
+    logic last;
+    slx_status_e status;
+  } feed_word_t;
+
+  feed_word_t feed[$];
+  bit feed_on = 0;
+
   // result stream, one packet at a time
   int res_slot = -1;
   int res_index;
@@ -241,6 +255,7 @@ module tb_slx_key;
       key_req_ready <= 1'b0;
       key_in_valid <= 1'b0;
       key_out_ready <= 1'b0;
+      key_timeout <= 32'(Timeout);
       res_valid <= 1'b0;
       res_slot = -1;
     end else if (!directed) begin
@@ -510,12 +525,25 @@ module tb_slx_key;
       key_in_data <= drive.key_in_data;
       key_in_last <= drive.key_in_last;
       key_in_error <= 1'b0;
-      res_valid <= drive.res_valid;
-      res_key_valid <= 1'b1;
-      res_id <= drive.res_id;
-      res_data <= '0;
-      res_last <= 1'b1;
-      res_status <= ST_ABORTED;
+      key_timeout <= drive.key_timeout;
+      if (feed_on) begin
+        if (res_valid && res_ready) void'(feed.pop_front());
+        res_valid <= feed.size() > 0;
+        if (feed.size() > 0) begin
+          res_key_valid <= feed[0].key_valid;
+          res_id <= feed[0].id;
+          res_data <= feed[0].data;
+          res_last <= feed[0].last;
+          res_status <= feed[0].status;
+        end
+      end else begin
+        res_valid <= drive.res_valid;
+        res_key_valid <= 1'b1;
+        res_id <= drive.res_id;
+        res_data <= '0;
+        res_last <= 1'b1;
+        res_status <= ST_ABORTED;
+      end
     end
   end
 
@@ -812,10 +840,526 @@ module tb_slx_key;
              id_x, id_y, held, id_z);
   endtask
 
+  // RESULT TIMEOUT MONITOR
+  // Every cycle of the port is kept by cycle number while a directed case runs.
+  // The checks that hold at all times run from reset on.
+  int cycle = 0;
+  int drops_total = 0;
+  int abandons_total = 0;
+  int drops_expected = 0;
+  int abandons_expected = 0;
+  bit out_valid_at[int];
+  bit out_ready_at[int];
+  int out_id_at[int];
+  logic [63:0] out_data_at[int];
+  bit out_last_at[int];
+  bit drop_at[int];
+  bit drop_ready_at[int];
+  int drop_id_at[int];
+  bit drop_last_at[int];
+  bit abandon_at[int];
+  int grant_id_at[int];
+  int request_id_at[int];  // key_req_valid high
+  bit fail_at[int];
+  logic out_valid_q = 1'b0;
+  logic out_ready_q = 1'b0;
+  logic [KeyIdBits-1:0] out_id_q;
+  logic [63:0] out_data_q;
+  logic out_last_q;
+  logic [7:0] out_status_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      if (res_drop) begin
+        drops_total++;
+        check(res_valid && res_ready && !key_out_valid && key_out_data == '0, $sformatf(
+              "res_drop_o with res_valid %0b res_ready_o %0b key_out_valid_o %0b data %h",
+              res_valid,
+              res_ready,
+              key_out_valid,
+              key_out_data
+              ));
+      end
+      if (abandoned) abandons_total++;
+
+      // a held word stays unchanged unless the packet is cut in this cycle
+      if (out_valid_q && !out_ready_q) begin
+        if (key_out_valid) begin
+          check(
+              key_out_id == out_id_q && key_out_data == out_data_q &&
+                key_out_last == out_last_q && key_out_status == out_status_q,
+              "result word changed while held");
+        end else begin
+          check(res_drop, "key_out_valid_o fell without ready and without a cut");
+        end
+      end
+      // Words of a packet follow at one per cycle while the feed has them.
+      if (feed_on && out_valid_q && out_ready_q && !out_last_q) begin
+        check(key_out_valid || res_drop, "packet short of a word before its deadline");
+      end
+      out_valid_q <= key_out_valid;
+      out_ready_q <= key_out_ready;
+      out_id_q <= key_out_id;
+      out_data_q <= key_out_data;
+      out_last_q <= key_out_last;
+      out_status_q <= key_out_status;
+
+      if (directed) begin
+        out_valid_at[cycle] = key_out_valid;
+        out_ready_at[cycle] = key_out_ready;
+        out_id_at[cycle] = int'(key_out_id);
+        out_data_at[cycle] = key_out_data;
+        out_last_at[cycle] = key_out_last;
+        drop_at[cycle] = res_drop;
+        drop_ready_at[cycle] = res_valid && res_ready;
+        drop_id_at[cycle] = int'(res_id);
+        drop_last_at[cycle] = res_last;
+        abandon_at[cycle] = abandoned;
+        fail_at[cycle] = |fail;
+        if (|grant) grant_id_at[cycle] = int'(grant_id);
+        if (key_req_valid) request_id_at[cycle] = int'(key_req_id);
+      end
+    end
+    cycle <= cycle + 1;
+  end
+
+  // DIRECTED CASES: RESULT TIMEOUT
+  function automatic logic [63:0] packet_word(input int id, input int tag, input int index);
+    return {8'hA5, 4'(id), 20'(tag), 32'(index)};
+  endfunction
+
+  function automatic void queue_packet(input int id, input int tag, input int words,
+                                       input slx_status_e status, input bit key_valid = 1'b1);
+    for (int k = 0; k < words; k++) begin
+      feed.push_back('{key_valid: key_valid, id: KeyIdBits'(id), data: packet_word(id, tag, k),
+                     last: k == words - 1, status: status});
+    end
+  endfunction
+
+  task automatic wait_cycle(input int stop);
+    while (cycle < stop) @(negedge clk);
+  endtask
+
+  // Sets key_out_ready_i for cycles from the given one on.
+  task automatic ready_from(input int from, input bit value);
+    wait_cycle(from - 1);
+    drive.key_out_ready = value;
+  endtask
+
+  // A served request on one of the four staging slots. Its ID stays in use
+  // stop its result packet has passed.
+  task automatic open_request(input int slot, input logic [31:0] handle, output int id);
+    directed_request(slot / 2, slot % 2, slot, handle, 1, id);
+    directed_word(id, word_value(handle, 0), 1'b0);
+    directed_word(id, word_value(handle, 1), 1'b1);
+    repeat (3) @(negedge clk);
+  endtask
+
+  // First cycle with key_out_valid_o high for the ID, seen live at the falling edge
+  task automatic await_first(input int id, output int first);
+    first = -1;
+    for (int t = 0; t < 200 && first < 0; t++) begin
+      if (key_out_valid && int'(key_out_id) == id) first = cycle;
+      else @(negedge clk);
+    end
+    check(first >= 0, $sformatf("no result word offered for ID %0d", id));
+  endtask
+
+  // Words of the packet taken on key_out in [from, stop), checked in order.
+  function automatic int taken_words(input int id, input int tag, input int from, input int stop,
+                                     output int last_cycle);
+    int count;
+    count = 0;
+    last_cycle = -1;
+    for (int c = from; c < stop; c++) begin
+      if (out_valid_at.exists(c) && out_valid_at[c] && out_ready_at[c] && out_id_at[c] == id) begin
+        check(out_data_at[c] == packet_word(id, tag, count), $sformatf(
+              "ID %0d word %0d in cycle %0d: data %h", id, count, c, out_data_at[c]));
+        count++;
+        last_cycle = c;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int count_in(ref bit log[int], input int from, input int stop);
+    int count;
+    count = 0;
+    for (int c = from; c < stop; c++) if (log.exists(c) && log[c]) count++;
+    return count;
+  endfunction
+
+  // A packet sent whole, its final word taken in cycle final_cycle.
+  function automatic void expect_sent(input string name, input int id, input int tag,
+                                      input int words, input int first, input int final_cycle);
+    int last_cycle;
+    int count;
+    count = taken_words(id, tag, first, final_cycle + 20, last_cycle);
+    check(count == words && last_cycle == final_cycle && out_last_at[last_cycle], $sformatf(
+          "%s: %0d of %0d words sent, final in cycle %0d, expected %0d",
+          name,
+          count,
+          words,
+          last_cycle,
+          final_cycle
+          ));
+    for (int c = first; c < final_cycle + 20; c++) begin
+      check(!(drop_at[c] && drop_id_at[c] == id), $sformatf(
+            "%s: word discarded in cycle %0d of a packet sent in time", name, c));
+    end
+    check(count_in(abandon_at, first + 1, final_cycle + 3) == 0, $sformatf(
+          "%s: abandoned_o after a packet sent in time", name));
+  endfunction
+
+  // A packet cut at the deadline after sent words, with the rest discarded
+  // one per cycle from the deadline on and one abandon pulse after the final.
+  function automatic void expect_cut(input string name, input int id, input int tag,
+                                     input int words, input int sent, input int first,
+                                     input int deadline);
+    int last_cycle;
+    int count;
+    int left;
+    int drain_end;
+    left = words - sent;
+    drain_end = deadline + left - 1;
+    count = taken_words(id, tag, first, drain_end + 10, last_cycle);
+    check(count == sent && (sent == 0 || last_cycle < deadline), $sformatf(
+          "%s: %0d words sent, expected %0d before cycle %0d", name, count, sent, deadline));
+    for (int c = first; c < deadline; c++) begin
+      check(out_valid_at[c] && out_id_at[c] == id, $sformatf(
+            "%s: key_out_valid_o low in cycle %0d before the deadline %0d", name, c, deadline));
+    end
+    for (int c = deadline; c <= drain_end; c++) begin
+      check(
+          !out_valid_at[c] && drop_at[c] && drop_ready_at[c] && drop_id_at[c] == id &&
+            drop_last_at[c] == (c == drain_end),
+          $sformatf(
+          "%s: cycle %0d of the drain: valid %0b drop %0b ready %0b id %0d last %0b",
+          name,
+          c,
+          out_valid_at[c],
+          drop_at[c],
+          drop_ready_at[c],
+          drop_id_at[c],
+          drop_last_at[c]
+          ));
+    end
+    check(count_in(drop_at, first, deadline) == 0 && !drop_at[drain_end+1], $sformatf(
+          "%s: drop outside cycles %0d to %0d", name, deadline, drain_end));
+    check(count_in(abandon_at, first, drain_end + 10) == 1 && abandon_at[drain_end+1], $sformatf(
+          "%s: abandoned_o not a single pulse in cycle %0d", name, drain_end + 1));
+    drops_expected += left;
+    abandons_expected++;
+  endfunction
+
+  // first grant and first request cycle of an ID in a window
+  function automatic int first_grant(input int id, input int from, input int stop);
+    for (int c = from; c < stop; c++) if (grant_id_at.exists(c) && grant_id_at[c] == id) return c;
+    return -1;
+  endfunction
+
+  function automatic int first_request(input int id, input int from, input int stop);
+    for (int c = from; c < stop; c++) begin
+      if (request_id_at.exists(c) && request_id_at[c] == id) return c;
+    end
+    return -1;
+  endfunction
+
+  task automatic directed_result_timeout();
+    int id;
+    int id_next;
+    int id_third;
+    int held[$];
+    int first;
+    int first_next;
+    int deadline;
+    int drain_end;
+    int request_cycle;
+    int grant_cycle;
+    int last_cycle;
+    bit on_port;
+    drive.req_want = '0;
+    drive.req_slot = '0;
+    drive.req_ctx = '0;
+    drive.req_handle = '0;
+    drive.req_words = '0;
+    drive.word_ready = '1;
+    drive.key_req_ready = 1'b1;
+    drive.key_out_ready = 1'b0;
+    drive.key_in_valid = 1'b0;
+    drive.key_in_id = '0;
+    drive.key_in_data = '0;
+    drive.key_in_last = 1'b0;
+    drive.res_valid = 1'b0;
+    drive.res_id = '0;
+    drive.key_timeout = 32'(Timeout);
+    feed.delete();
+    @(negedge clk);
+    directed = 1;
+    feed_on  = 1;
+    abort <= '0;
+    repeat (5) @(negedge clk);
+
+    // The stale word case leaves B and D open and the packets of B, C and D
+    // owed, so their contexts are aborted and the packets sent.
+    abort[1] <= 1'b1;
+    abort[3] <= 1'b1;
+    @(negedge clk);
+    abort <= '0;
+    drive.key_out_ready = 1'b1;
+    for (int i = 0; i < 3; i++) queue_packet(i, 90 + i, 1, ST_ABORTED);
+    repeat (20) @(negedge clk);
+    check(feed.size() == 0, "packets left from the stale word case not taken");
+    drive.key_out_ready = 1'b0;
+
+    // Requests are served with the long timeout, and the short one is set
+    // just before the packet, so that only the packet can time out.
+
+    // final word taken in cycle d - 1
+    open_request(0, 32'hF000_0001, id);
+    drive.key_timeout = 32'd6;
+    queue_packet(id, 1, 3, ST_DONE);
+    await_first(id, first);
+    ready_from(first + 3, 1'b1);
+    wait_cycle(first + 12);
+    expect_sent("final word at d - 1", id, 1, 3, first, first + 5);
+    drive.key_out_ready = 1'b0;
+    drive.key_timeout   = 32'(Timeout);
+    repeat (3) @(negedge clk);
+
+    // final word due in cycle d
+    open_request(1, 32'hF000_0002, id);
+    drive.key_timeout = 32'd6;
+    queue_packet(id, 2, 3, ST_DONE);
+    await_first(id, first);
+    ready_from(first + 4, 1'b1);
+    wait_cycle(first + 14);
+    expect_cut("final word at d", id, 2, 3, 2, first, first + 6);
+    drive.key_out_ready = 1'b0;
+    drive.key_timeout   = 32'(Timeout);
+    repeat (3) @(negedge clk);
+
+    // the key manager stops in mid-packet
+    open_request(2, 32'hF000_0003, id);
+    drive.key_timeout   = 32'd8;
+    drive.key_out_ready = 1'b1;
+    queue_packet(id, 3, 5, ST_DONE);
+    await_first(id, first);
+    ready_from(first + 2, 1'b0);
+    wait_cycle(first + 18);
+    expect_cut("stop in mid-packet", id, 3, 5, 2, first, first + 8);
+    drive.key_timeout = 32'(Timeout);
+    repeat (3) @(negedge clk);
+
+    // one-word status packet
+    open_request(3, 32'hF000_0004, id);
+    drive.key_timeout = 32'd4;
+    queue_packet(id, 4, 1, ST_KEY_ERROR);
+    await_first(id, first);
+    check(key_out_status == 8'(ST_KEY_ERROR) && key_out_last, "status word on key_out");
+    wait_cycle(first + 10);
+    expect_cut("one-word status packet", id, 4, 1, 0, first, first + 4);
+    drive.key_timeout = 32'(Timeout);
+
+    // KEY_TIMEOUT = 0 counts as 1, so the first word is offered in cycle f only
+    open_request(0, 32'hF000_0005, id);
+    drive.key_timeout = 32'd0;
+    queue_packet(id, 5, 3, ST_DONE);
+    await_first(id, first);
+    wait_cycle(first + 10);
+    expect_cut("KEY_TIMEOUT = 0, ready low", id, 5, 3, 0, first, first + 1);
+    drive.key_timeout = 32'(Timeout);
+    open_request(1, 32'hF000_0015, id);
+    drive.key_timeout   = 32'd0;
+    drive.key_out_ready = 1'b1;
+    queue_packet(id, 15, 3, ST_DONE);
+    await_first(id, first);
+    wait_cycle(first + 10);
+    expect_cut("KEY_TIMEOUT = 0, ready high", id, 15, 3, 1, first, first + 1);
+    drive.key_timeout = 32'(Timeout);
+    open_request(2, 32'hF000_0025, id);
+    drive.key_timeout = 32'd0;
+    queue_packet(id, 25, 1, ST_DONE);
+    await_first(id, first);
+    wait_cycle(first + 10);
+    expect_sent("KEY_TIMEOUT = 0, one word", id, 25, 1, first, first);
+    drive.key_out_ready = 1'b0;
+    drive.key_timeout   = 32'(Timeout);
+    repeat (3) @(negedge clk);
+
+    // KEY_TIMEOUT changes from cycle f + 1 on, which must not move the deadline
+    open_request(1, 32'hF000_0006, id);
+    drive.key_timeout = 32'd5;
+    queue_packet(id, 6, 2, ST_DONE);
+    await_first(id, first);
+    drive.key_timeout = 32'd100;
+    wait_cycle(first + 12);
+    expect_cut("KEY_TIMEOUT raised after f", id, 6, 2, 0, first, first + 5);
+    drive.key_timeout = 32'(Timeout);
+    open_request(2, 32'hF000_0007, id);
+    drive.key_timeout = 32'd20;
+    queue_packet(id, 7, 2, ST_DONE);
+    await_first(id, first);
+    drive.key_timeout = 32'd3;
+    ready_from(first + 10, 1'b1);
+    wait_cycle(first + 30);
+    expect_sent("KEY_TIMEOUT lowered after f", id, 7, 2, first, first + 11);
+    drive.key_out_ready = 1'b0;
+    drive.key_timeout   = 32'(Timeout);
+    repeat (3) @(negedge clk);
+
+    // back to back: a cut packet, one sent in time, then one cut again
+    open_request(0, 32'hF000_0008, id);
+    open_request(1, 32'hF000_0009, id_next);
+    open_request(2, 32'hF000_000A, id_third);
+    drive.key_timeout = 32'd4;
+    queue_packet(id, 8, 3, ST_DONE);
+    queue_packet(id_next, 9, 2, ST_NOT_INVERTIBLE);
+    queue_packet(id_third, 10, 2, ST_DONE);
+    await_first(id, first);
+    deadline  = first + 4;
+    drain_end = deadline + 2;
+    await_first(id_next, first_next);
+    check(first_next > drain_end, $sformatf(
+          "next packet offered in cycle %0d, the drain ends in cycle %0d", first_next, drain_end));
+    ready_from(first_next + 1, 1'b1);
+    ready_from(first_next + 3, 1'b0);
+    await_first(id_third, first);
+    wait_cycle(first + 12);
+    expect_cut("back to back, first", id, 8, 3, 0, deadline - 4, deadline);
+    expect_sent("back to back, second", id_next, 9, 2, first_next, first_next + 2);
+    expect_cut("back to back, third", id_third, 10, 2, 0, first, first + 4);
+    drive.key_timeout = 32'(Timeout);
+    repeat (3) @(negedge clk);
+
+    // ID reuse. With every other ID held, a waiting request can only take the
+    // ID of the cut packet, and key_req may carry it from cycle d + n + 1.
+    held.delete();
+    for (int i = 0; i < KeyIds - 1; i++) begin
+      open_request(i % Slots, 32'hF100_0000 + 32'(i), id);
+      held.push_back(id);
+    end
+    open_request(0, 32'hF000_000B, id);
+    drive.req_want[1] = 1'b1;
+    drive.req_slot[1] = 1'b1;
+    drive.req_ctx[1] = CtxBits'(3);
+    drive.req_handle[1] = 32'hF000_000C;
+    drive.req_words[1] = KeyWordsBits'(1);
+    repeat (5) @(negedge clk);
+    check(!grant[1] && !key_req_valid, "a request was granted with every ID in use");
+    drive.key_timeout = 32'd5;
+    queue_packet(id, 11, 2, ST_DONE);
+    await_first(id, first);
+    drive.key_timeout = 32'(Timeout);
+    deadline = first + 5;
+    drain_end = deadline + 1;
+    while (!grant[1] && cycle < drain_end + 20) @(negedge clk);
+    drive.req_want[1] = 1'b0;
+    wait_cycle(drain_end + 20);
+    expect_cut("ID reuse", id, 11, 2, 0, first, deadline);
+    grant_cycle   = first_grant(id, first, drain_end + 20);
+    request_cycle = first_request(id, first + 1, drain_end + 20);
+    check(
+        grant_cycle >= drain_end && request_cycle >= drain_end + 2 &&
+          request_cycle <= drain_end + 5,
+        $sformatf(
+        "ID %0d freed in cycle %0d, granted in %0d, on key_req in %0d, allowed from %0d",
+        id,
+        drain_end,
+        grant_cycle,
+        request_cycle,
+        drain_end + 2
+        ));
+    $display(
+        "ID reuse: ID %0d freed in cycle d + n - 1, granted %0d and on key_req %0d cycles later",
+        id, grant_cycle - drain_end, request_cycle - drain_end);
+
+    // the request that took the freed ID is served and sends its packet
+    seen_core.delete();
+    seen_slot.delete();
+    seen_index.delete();
+    seen_data.delete();
+    directed_word(id, word_value(32'hF000_000C, 0), 1'b0);
+    directed_word(id, word_value(32'hF000_000C, 1), 1'b1);
+    repeat (5) @(negedge clk);
+    check(
+        seen_core.size() == 2 && seen_core[0] == 1 && seen_slot[0] == 1 &&
+          seen_data[0] == word_value(
+        32'hF000_000C, 0) && seen_core[1] == 1 && seen_data[1] == word_value(32'hF000_000C, 1),
+        "words of the request with the reused ID not routed to its slot");
+    drive.key_out_ready = 1'b1;
+    queue_packet(id, 12, 2, ST_DONE);
+    await_first(id, first);
+    wait_cycle(first + 10);
+    expect_sent("reused ID", id, 12, 2, first, first + 1);
+
+    // release the held IDs
+    foreach (held[i]) queue_packet(held[i], 100 + i, 1, ST_DONE);
+    first = cycle;
+    wait_cycle(first + 200);
+    foreach (held[i]) begin
+      check(taken_words(held[i], 100 + i, first, cycle, last_cycle) == 1, $sformatf(
+            "packet of held ID %0d", held[i]));
+    end
+    check(feed.size() == 0, "result words left in the feed");
+
+    // Request timeout before the handshake. The request is withdrawn in cycle
+    // r + KEY_TIMEOUT + 1 and its packet passes without a word on the port.
+    drive.key_timeout   = 32'd10;
+    drive.key_req_ready = 1'b0;
+    directed_grant(0, 0, 0, 32'hF000_000D, 2, id);
+    await_request(id, 32'hF000_000D, first);
+    @(negedge clk);
+    first = first_request(id, cycle - 40, cycle);
+    wait_cycle(first + 20);
+    on_port = 1;
+    for (int c = first; c <= first + 10; c++) on_port &= request_id_at.exists(c);
+    check(on_port && !request_id_at.exists(first + 11), $sformatf(
+          "request with ID %0d on key_req from cycle %0d, expected stop cycle %0d only",
+          id,
+          first,
+          first + 10
+          ));
+    check(count_in(fail_at, first, first + 20) == 1, "no fail pulse for the request timeout");
+    queue_packet(id, 13, 1, ST_KEY_ERROR);
+    wait_cycle(first + 40);
+    check(count_in(out_valid_at, first, first + 40) == 0 && count_in(drop_at, first, first + 40
+          ) == 0 && count_in(abandon_at, first, first + 40) == 0,
+          "packet of a withdrawn request offered, dropped or abandoned");
+
+    // request timeout after the handshake, with its packet still owed
+    drive.key_req_ready = 1'b1;
+    directed_request(1, 0, 1, 32'hF000_000E, 2, id);
+    directed_word(id, word_value(32'hF000_000E, 0), 1'b0);
+    first = cycle;
+    wait_cycle(first + 20);
+    check(count_in(fail_at, first, first + 20) == 1, "no fail pulse for an accepted request");
+    drive.key_out_ready = 1'b1;
+    queue_packet(id, 14, 1, ST_KEY_ERROR);
+    await_first(id, first);
+    wait_cycle(first + 10);
+    expect_sent("packet of a timed-out request", id, 14, 1, first, first);
+
+    check(drops_total == drops_expected && abandons_total == abandons_expected, $sformatf(
+          "%0d drops and %0d abandon pulses, expected %0d and %0d",
+          drops_total,
+          abandons_total,
+          drops_expected,
+          abandons_expected
+          ));
+    drive.key_timeout = 32'(Timeout);
+    feed_on = 0;
+    $display("result timeout cases: %0d words discarded, %0d packets abandoned", drops_total,
+             abandons_total);
+  endtask
+
   // SEQUENCE
   // Aborts come in short pulses on one context. A stretch in which the key
   // manager takes few requests and sends no words makes requests time out.
   initial begin
+    drive.key_timeout = 32'(Timeout);
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     fork
@@ -869,6 +1413,7 @@ module tb_slx_key;
     repeat (30) @(posedge clk);
     directed_withdrawn();
     directed_stale_word();
+    directed_result_timeout();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "TEST unit_key FAIL");
     $display("TEST unit_key PASS");
