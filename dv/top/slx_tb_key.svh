@@ -130,7 +130,6 @@ class slx_tb_key;
   bit [7:0] out_status;  // status offered at f
   bit out_gap;  // a low valid before d has been reported for that packet
   int unsigned abandoned;  // packets cut since reset, as KEY_ABANDONED counts them
-  int unsigned abandoned_unseen;  // of these, packets never offered because KEY_TIMEOUT was 0
   slx_tb_key_request cut_requests[$];  // requests whose packet was cut, since reset
   int unsigned late_records;  // cut slot packets whose record was posted ahead and kept its status
 
@@ -227,8 +226,6 @@ class slx_tb_key;
   // Every request answered and every plan used.
   function void finish();
     foreach (open[i])
-    if (open[i] != null && timeout == 0 && open[i].offered == 0) abandon_unseen(open[i]);
-    foreach (open[i])
     if (open[i] != null)
       slx_tb_error($sformatf("key request ID %0d (handle %h) has no result packet", i, open[i].handle));
     foreach (plans[handle])
@@ -243,8 +240,8 @@ class slx_tb_key;
                   stale_beside
                   ));
     if (abandoned != 0)
-      slx_tb_note($sformatf("key port: %0d result packets abandoned, %0d never offered, %0d records posted ahead",
-                            abandoned, abandoned_unseen, late_records));
+      slx_tb_note($sformatf("key port: %0d result packets abandoned, %0d records posted ahead", abandoned,
+                            late_records));
     slx_tb_note($sformatf(
                 "key port: %0d requests, %0d withdrawn, at most %0d open, %0d words dropped, %0d AXI write beats and %0d register reads watched for %0d secret words",
                 requests.size(),
@@ -319,7 +316,6 @@ class slx_tb_key;
     out_request = null;
     out_packet_id = -1;
     abandoned = 0;
-    abandoned_unseen = 0;
     cut_requests.delete();
     late_records = 0;
   endfunction
@@ -478,21 +474,6 @@ class slx_tb_key;
     retire(request);
   endfunction
 
-  // With KEY_TIMEOUT at 0 no word of a packet is offered, so its end is seen
-  // only when the ID comes back on a request or at the end of the test.
-  function void abandon_unseen(slx_tb_key_request request);
-    request.abandoned = 1;
-    request.closed = 1;
-    request.status = request.plan.status;
-    freed[request.id] = 0;
-    open[request.id] = null;
-    abandoned++;
-    abandoned_unseen++;
-    cut_requests.push_back(request);
-    expect_cut_record(request);
-    retire(request);
-  endfunction
-
   // A slot packet turns its record into KEY_ERROR. The status-only packet of
   // an aborted or cancelled job, and a record posted ahead while its context
   // was aborting, keep the record as it was. While an abort is under way the
@@ -541,14 +522,13 @@ class slx_tb_key;
       out_packet_id = vif.out_q[76:73];
       out_request = open[out_packet_id];
       out_first = slx_tb_cycle;
-      out_deadline = slx_tb_cycle + timeout;
+      out_deadline = slx_tb_cycle + (timeout == 0 ? 1 : timeout);
       out_status = vif.out_q[7:0];
       out_gap = 0;
       if (out_request != null) begin
         out_request.offered  = out_first;
         out_request.deadline = out_deadline;
       end
-      if (timeout == 0) slx_tb_error($sformatf("key result ID %0d offered with KEY_TIMEOUT 0", out_packet_id));
     end else if (out_packet_id >= 0 && vif.out_valid_q && vif.out_q[76:73] != out_packet_id) begin
       slx_tb_error($sformatf("key result ID %0d offered inside the packet of ID %0d", vif.out_q[76:73], out_packet_id));
     end
@@ -582,9 +562,6 @@ class slx_tb_key;
     if (in_driven) in_word_edges++;
     if (check_reissue && appears && last_word_id >= 0 && vif.req_q[41:38] == last_word_id)
       slx_tb_error($sformatf("key request with ID %0d appears an edge after a word with that ID", last_word_id));
-
-    if (appears && timeout == 0 && open[vif.req_q[41:38]] != null && open[vif.req_q[41:38]].offered == 0)
-      abandon_unseen(open[vif.req_q[41:38]]);
 
     // an ID is issued again from the second cycle after its packet ended
     if (appears && open[vif.req_q[41:38]] != null)
