@@ -116,7 +116,7 @@ unit-dma:
 unit-cpl:
 	@$(RUN) unit_cpl scripts/unit.sh cpl $(CPL_UNIT_FILES)
 unit-key:
-	@$(RUN) unit_key scripts/unit.sh key
+	@$(RUN) unit_key scripts/unit.sh key formal/slx_fv_key_out_props.sv formal/slx_fv_key_out_bind.sv
 
 test-core:
 	@JOBS=$(JOBS) scripts/core_tests.sh

@@ -1019,7 +1019,9 @@ The base case of 16 steps reaches a four-word packet cut at a deadline of 7.
 As a check of the harness, a copy of ``slx_key`` whose result timer is
 loaded with KEY_TIMEOUT instead of KEY_TIMEOUT - 1 fails the base case at
 step 5, and one whose timer stops while ``key_out_ready_i`` is low fails it
-at step 6.
+at step 6. The same properties are also written as concurrent SVA in
+``formal/slx_fv_key_out_props.sv``, which is bound into ``slx_key`` in
+``unit_key`` and in every top-level build.
 
 Bezout identities
 ~~~~~~~~~~~~~~~~~

@@ -8,4 +8,6 @@ dv/top/tb_slx_top.sv
 formal/slx_fv_order_ring_props.sv
 formal/slx_fv_order_cpl_props.sv
 formal/slx_fv_order_cpl_bind.sv
+formal/slx_fv_key_out_props.sv
+formal/slx_fv_key_out_bind.sv
 dv/top/slx_tb_bind.sv
