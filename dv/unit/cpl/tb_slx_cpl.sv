@@ -548,6 +548,33 @@ module tb_slx_cpl;
     end
   end
 
+  // WATCHED RECORD
+  // Takes of one record on the path without a result write, and the first
+  // cycle in which its context is aborting.
+  bit watch_on = 0;
+  int unsigned watch_ctx = 0;
+  logic [IndexBits-1:0] watch_seq = '0;
+  logic [KeyIdBits-1:0] watch_key = '0;
+  int unsigned watch_takes = 0;
+  longint unsigned watch_abort_at = 0;
+  longint unsigned watch_take_at = 0;
+  slx_status_e watch_status = ST_DONE;
+  bit watch_held = 0;  // its packet still waited on its first word
+
+  always @(posedge clk) begin
+    if (rst_n && watch_on) begin
+      if (abort[watch_ctx] && watch_abort_at == 0) watch_abort_at = key_cycle;
+      if (u_dut.nowrite_take && 32'(u_dut.post_entry[u_dut.nowrite_core].ctx) == watch_ctx &&
+          u_dut.post_entry[u_dut.nowrite_core].seq == watch_seq) begin
+        watch_takes++;
+        watch_take_at = key_cycle;
+        watch_status = u_dut.post_entry[u_dut.nowrite_core].record.status;
+        watch_held = key_valid && !key_ready && key_id_valid && key_id == watch_key &&
+            key_count[watch_key] == 0;
+      end
+    end
+  end
+
   // KEY PACKETS
   // One packet per secret job: its fields when it has data, else one zero word
   // (fast) or the full length of zeros (constant-time).
@@ -1246,6 +1273,81 @@ module tb_slx_cpl;
             "record of a context aborted at the deadline posted before the cut");
     end
     forced_abort = '0;
+    repeat (5) @(posedge clk);
+
+    // ABORT WHILE A PACKET IS HELD
+    // A secret result of context 2 has its packet on the stalled key port and
+    // a secret result of context 1 fills the other slot of core 0. Context 2
+    // then starts aborting. It counts as aborting one cycle after abort_i
+    // rises, and with no other record queued its record must be taken in that
+    // cycle or the next, while the packet still waits on its first word.
+    key_limit_on = 0;
+    begin
+      int unsigned held_job;
+      int unsigned other_job;
+      int unsigned slot_limit;
+      bit full;
+      bit freed;
+      file_job(directed_job(2, ST_DONE, 1, 0), 0);
+      held_job = jobs.size() - 1;
+      file_job(directed_job(1, ST_DONE, 1, 0), 0);
+      other_job = jobs.size() - 1;
+      watch_ctx = 2;
+      watch_seq = jobs[held_job].job.seq;
+      watch_key = jobs[held_job].job.key_id;
+      watch_takes = 0;
+      watch_abort_at = 0;
+      watch_on = 1;
+      full = 0;
+      for (int unsigned t = 0; t < 3000 && !full; t++) begin
+        @(posedge clk);
+        full = key_valid && key_id == watch_key && core_state[0] == CORE_IDLE && !res_slot_ready[0];
+      end
+      repeat (4) @(posedge clk);
+      check(key_valid && key_id == watch_key && !res_slot_ready[0] && watch_takes == 0,
+            "packet of context 2 not held with both slots of core 0 busy");
+
+      forced_abort[2] = 1'b1;
+      repeat (40) @(posedge clk);
+      check(
+          watch_takes == 1 && watch_held && watch_take_at > watch_abort_at &&
+            watch_take_at <= watch_abort_at + 2 && watch_status == ST_DONE,
+          $sformatf(
+          "aborting record taken %0d times, abort at %0d, take at %0d, held %0b, status %0d",
+          watch_takes,
+          watch_abort_at,
+          watch_take_at,
+          watch_held,
+          watch_status
+          ));
+      for (int unsigned t = 0; t < 500 && !jobs[held_job].done; t++) @(posedge clk);
+      check(
+          jobs[held_job].done && key_valid && key_id == watch_key && !res_slot_ready[0] &&
+            !jobs[other_job].done,
+          "record not posted while its packet was held, or the other slot moved");
+      forced_abort = '0;
+      repeat (5) @(posedge clk);
+
+      // Hold the other packet again once the first ends, so that only the
+      // cleared slot can free core 0.
+      key_hold = 0;
+      for (int unsigned t = 0; t < 200 && key_busy[watch_key]; t++) @(posedge clk);
+      key_hold = 1;
+      check(!key_busy[watch_key] && !jobs[held_job].key_cut, "held packet not sent whole");
+      slot_limit = 3 * ((W + 2 + 127) / 128) + 3;
+      freed = 0;
+      for (int unsigned t = 0; t < slot_limit && !freed; t++) begin
+        @(posedge clk);
+        freed = res_slot_ready[0];
+      end
+      check(freed && slot_zero[0] != '0 && key_busy[jobs[other_job].job.key_id], $sformatf(
+            "slot of the sent packet not cleared and freed within %0d cycles", slot_limit));
+      key_hold = 0;
+      run_jobs(0, 20_000);
+      check(watch_takes == 1 && jobs[held_job].done && jobs[other_job].done && slot_zero[0] == '1,
+            $sformatf("record of the held packet taken %0d times", watch_takes));
+      watch_on = 0;
+    end
     key_hold = 0;
     key_limit_on = 0;
     directed = 0;
