@@ -303,8 +303,11 @@ SETS = {
     "key_out_stuck": lambda rng, W: secret_jobs(rng, W, 40) + short_jobs(rng, W, 60),
     "key_out_stuck_mid": lambda rng, W: secret_jobs(rng, W, 40) + short_jobs(rng, W, 60),
     "key_out_abort": lambda rng, W: secret_jobs(rng, W, 40) + short_jobs(rng, W, 60),
-    "key_out_edge": lambda rng, W: secret_jobs(rng, W, 40) + short_jobs(rng, W, 20),
-    "key_out_ct": lambda rng, W: secret_jobs(rng, W, 40) + short_jobs(rng, W, 20),
+    "key_out_edge": lambda rng, W: (secret_jobs(rng, W, 40) + jobs_at(rng, W, 16, ct=0, opcode=OP_INV) +
+                                    [(OP_XGCD, 0, W, 0, rng.getrandbits(W) | 1) for _ in range(16)] +
+                                    [(OP_XGCD, 1, W, 0, rng.getrandbits(W) | 1) for _ in range(36)]),
+    "key_out_ct": lambda rng, W: (jobs_at(rng, W, 8, ct=1, opcode=OP_XGCD) + jobs_at(rng, W, 8, ct=1, opcode=OP_INV) +
+                                  secret_jobs(rng, W, 24)),
 }
 
 
