@@ -3,7 +3,9 @@ Design review
 
 The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan. A second reading of the plan added the
-key-port and abort cases at the end of the table. Each row gives the failing
+key-port and abort cases at the end of the table. The result timeout of
+the key result stream was reviewed the same way from the RTL change and the
+interface specification, in two rounds (rows 24 to 30). Each row gives the failing
 case, its severity, the fix and the test or run that covers it.
 
 .. list-table::
@@ -266,3 +268,61 @@ columns.
      - A counter past the last word and the CPA drain fails the load, and
        the job reruns.
      - ``make faults`` (point on ``seq.pc_q`` in SQ_LOAD).
+   * - 24
+     - A packet cut at its deadline frees its ID with no port event that
+       tells the key manager to stop, so late operand words of the cut
+       request, presented after the ID is issued again, are taken as words
+       of the new request, which can belong to another context. With
+       KEY_TIMEOUT = 0 no word of the packet was offered at all.
+     - high
+     - The first word of a packet is offered for at least one cycle
+       (``d = f + max(KEY_TIMEOUT, 1)``), and the key manager must present
+       no new word for a request from cycle ``d`` of its cut packet. Words
+       already presented are dropped by the existing open and issue checks.
+     - ``key_out_edge`` (ID reuse after a cut, KEY_TIMEOUT = 0), ``unit_key``
+       timeout cases, the ``key_out`` proof (``make formal-ci``).
+   * - 25
+     - The specification said the key manager sees a cut as valid falling
+       while ready is low. With ready high and a packet longer than
+       KEY_TIMEOUT words, valid falls while ready is high.
+     - medium
+     - The cut is described as valid low after the first word and before
+       the final word is taken, whatever ready is.
+     - ``key_out_edge``, ``key_out_stuck_mid``.
+   * - 26
+     - Older sentences of the specification (one packet per request sent
+       exactly once, the ID returned at the final handshake, records of an
+       aborting context waiting for no packet) contradicted the cut.
+     - medium
+     - Each names the abandoned packet as the exception.
+     - Specification text, ``key_out_abort``.
+   * - 27
+     - A record of an aborting context taken for posting in the cycle of
+       the packet end carried DONE for a cut packet.
+     - low
+     - Once the packet is cut, the slot posts only after the clearing. A
+       record taken before the cut keeps DONE, which the specification
+       allows for an aborting context.
+     - ``key_out_abort``, ``unit_cpl`` drop cases.
+   * - 28
+     - A cut packet turned a FAULT record into KEY_ERROR, so FAULTS missed
+       the upset.
+     - low
+     - Only DONE becomes KEY_ERROR.
+     - ``unit_cpl`` drop cases.
+   * - 29
+     - While a cut packet is discarded, its result words still appeared on
+       ``key_out_data_o`` with valid low.
+     - low
+     - ``key_out_data_o`` reads zero from the deadline.
+     - The ``key_out`` proof and its bound properties.
+   * - 30
+     - The bound on a core's wait for a result slot behind a stalled key
+       result stream, recomputed from the packet arbitration, gives a
+       packet end at most ``T + P + 4`` cycles after the previous one, and
+       the post arbitration after the clearing can take ``2*(NC - 1)``
+       cycles more than its term.
+     - none
+     - The bound holds as stated, because the per-packet term has 2 cycles
+       to spare for each of the ``2*NC`` packets.
+     - ``key_out_stuck``, ``key_out_stuck_mid``.

@@ -387,40 +387,40 @@ writes are refused, W1C clears the bits written as 1, W1S sets them.
 Global registers
 ~~~~~~~~~~~~~~~~
 
-======  ============  ======  ===========  ========================================
-Offset  Name          Access  Reset        Fields
-======  ============  ======  ===========  ========================================
-0x000   ID            RO      0x534C5847
-0x004   CONFIG        RO      build        [11:0] W, [14:12] NUM_CORES-1, [19:15]
-                                           NUM_CTX, [26:20] CreditJobs, [31:28]
-                                           release (1)
-0x008   CTRL          W1S     0            [0] lock. Set by writing 1, cleared only
-                                           by reset
-0x00C   STATUS        RO      0            [0] ready (sweep done), [1] debug
-                                           permitted by strap, lock and sweep,
-                                           [2] strap, [3] lock
-0x010   IRQ_STATUS    W1C     0            [15:0] completion per context, [31:16]
-                                           error per context
-0x014   IRQ_MASK      RW      0            Same layout, 1 enables
-0x018   COAL_COUNT    RW      1            [7:0] completions per interrupt event,
-                                           0 counts as 1
-0x01C   COAL_TIMEOUT  RW      0            [15:0] cycles from the first unreported
-                                           completion, 0 disables the timer
-0x020   KEY_TIMEOUT   RW      0x00100000   Cycles a key request may stay open,
-                                           and a result packet may wait for its
-                                           final word
-0x024   KEY_DROPPED   RO      0            Key operand words accepted and dropped
-                                           because their ID had no open request
-0x028   KEY_ABANDONED RO      0            Result packets abandoned at their
-                                           deadline
-0x030   JOBS_DONE     RO      0            Records posted
-0x034   JOBS_ERROR    RO      0            Records posted with a status other
-                                           than DONE
-0x038   FAULTS        RO      0            Records with status FAULT
-0x03C   RERUNS        RO      0            Records with the rerun flag
-0x040   CYCLES        RO      0            Free-running cycle counter
-0x044   BUSY0..3      RO      0            Busy cycles of core 0..3 (0x044+4*c)
-======  ============  ======  ===========  ========================================
+======  =============  ======  ===========  ========================================
+Offset  Name           Access  Reset        Fields
+======  =============  ======  ===========  ========================================
+0x000   ID             RO      0x534C5847
+0x004   CONFIG         RO      build        [11:0] W, [14:12] NUM_CORES-1, [19:15]
+                                            NUM_CTX, [26:20] CreditJobs, [31:28]
+                                            release (1)
+0x008   CTRL           W1S     0            [0] lock. Set by writing 1, cleared only
+                                            by reset
+0x00C   STATUS         RO      0            [0] ready (sweep done), [1] debug
+                                            permitted by strap, lock and sweep,
+                                            [2] strap, [3] lock
+0x010   IRQ_STATUS     W1C     0            [15:0] completion per context, [31:16]
+                                            error per context
+0x014   IRQ_MASK       RW      0            Same layout, 1 enables
+0x018   COAL_COUNT     RW      1            [7:0] completions per interrupt event,
+                                            0 counts as 1
+0x01C   COAL_TIMEOUT   RW      0            [15:0] cycles from the first unreported
+                                            completion, 0 disables the timer
+0x020   KEY_TIMEOUT    RW      0x00100000   Cycles a key request may stay open,
+                                            and a result packet may wait for its
+                                            final word
+0x024   KEY_DROPPED    RO      0            Key operand words accepted and dropped
+                                            because their ID had no open request
+0x028   KEY_ABANDONED  RO      0            Result packets abandoned at their
+                                            deadline
+0x030   JOBS_DONE      RO      0            Records posted
+0x034   JOBS_ERROR     RO      0            Records posted with a status other
+                                            than DONE
+0x038   FAULTS         RO      0            Records with status FAULT
+0x03C   RERUNS         RO      0            Records with the rerun flag
+0x040   CYCLES         RO      0            Free-running cycle counter
+0x044   BUSY0..3       RO      0            Busy cycles of core 0..3 (0x044+4*c)
+======  =============  ======  ===========  ========================================
 
 Counters wrap at 2^32. Writes to them are refused.
 

@@ -138,6 +138,11 @@ Result packets cut while key_out is stuck          key_out_stuck     both slots 
                                                                      and in key_out_stuck_mid after three words of a packet
 Abort beside a packet cut at its deadline          key_out_abort     abort within its bound, packet cut at f + KEY_TIMEOUT,
                                                                      ABORTED and other-context packets cut behind it
+Final result word at the result deadline           key_out_edge      final word from d - 4 to d + 6 for 1, 2 and 6 word packets
+                                                                     and a ct status packet, ID reissued at d + n + 1 with all
+                                                                     IDs held, KEY_TIMEOUT 0 and 1, zero data while discarded
+Constant-time counts beside cut packets            key_out_ct        ct XGCD and INV, no cuts against two cuts before each job
+                                                                     and cuts while every second job runs, FAULTS, RERUNS
 Zeroization after secret jobs                      zeroize           DONE, zero operand, not invertible, key error, aborted
                                                                      staged and in the core, beside a halted public job
 Interrupt coalescing by count and timeout          irq               count 0 and 1, timeout 0, count first, timer first,
