@@ -300,9 +300,9 @@ columns.
      - A record of an aborting context taken for posting in the cycle of
        the packet end carried DONE for a cut packet.
      - low
-     - Once the packet is cut, the slot posts only after the clearing. A
-       record taken before the cut keeps DONE, which the specification
-       allows for an aborting context.
+     - From the cycle after the first discarded word, the slot posts only
+       after the clearing. A record taken before that keeps DONE, which the
+       specification allows for an aborting context.
      - ``key_out_abort``, ``unit_cpl`` drop cases.
    * - 28
      - A cut packet turned a FAULT record into KEY_ERROR, so FAULTS missed

@@ -265,8 +265,8 @@ least one cycle, so the key manager always sees the packet start.
   their records are unchanged.
 - While the job's context is aborting, its record is not held for the
   packet and can be taken for posting before the cut. It then reads DONE
-  although the packet is later cut. From cycle ``d`` on it waits for the
-  clearing and reads KEY_ERROR. Either status can therefore be seen for a
+  although the packet is later cut. From cycle ``d + 1`` on it waits for
+  the clearing and reads KEY_ERROR. Either status can therefore be seen for a
   secret job whose context was aborting while its packet was cut, and
   exactly one record is posted in both cases.
 - KEY_ABANDONED (offset 0x028, RO, wraps at 2^32) counts abandoned packets.

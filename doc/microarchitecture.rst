@@ -647,8 +647,10 @@ waits for the word to be taken.
   no gaps, and the pop of the final word frees the ID as for a sent packet.
   ``abandoned_o`` pulses in the next cycle.
 - ``slx_cpl_key`` sets a flag on the first dropped word of a packet and
-  clears it when the next packet starts. From that word on, ``cut_o`` keeps
-  ``slx_cpl_slots`` from posting the slot's record early, and the flag goes
+  clears it when the next packet starts. From the cycle after that word,
+  ``cut_o`` keeps ``slx_cpl_slots`` from posting the slot's record early. It
+  is taken from the flag to keep ``key_drop_i`` off the post and error-path
+  readies, which it put 99 ps past the clock at the slow corner. The flag goes
   with the packet end, where it turns a DONE record of the slot into
   KEY_ERROR. The record is then posted after the clearing as usual. Packets
   from the status queue have no slot and change no record.

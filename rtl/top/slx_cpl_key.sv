@@ -262,8 +262,10 @@ module slx_cpl_key #(
     else if (key_valid_o && key_drop_i) key_expired_q <= 1'b1;
   end
 
+  // The cut is taken from the flag, a cycle after the first drop, to keep
+  // key_drop_i off the post and error-path readies.
   assign end_expired_o = key_expired_q;
-  assign cut_o = key_active_q && (key_expired_q || (key_valid_o && key_drop_i));
+  assign cut_o = key_active_q && key_expired_q;
 
   assign start_o = key_start && !use_queue;
   assign pick_o = key_pick;

@@ -529,7 +529,7 @@ module tb_slx_cpl;
       if (stall_phase) begin
         abort <= '1;
       end else if (directed || cut_phase) begin
-        if (late_abort && key_packet_q && key_cycle + 2 == key_deadline_q) begin
+        if (late_abort && key_packet_q && key_cycle + 1 == key_deadline_q) begin
           forced_abort[late_abort_ctx] = 1'b1;
           late_abort = 0;
         end
@@ -642,7 +642,7 @@ module tb_slx_cpl;
   int unsigned cut_records = 0;  // records turned into KEY_ERROR
   int unsigned cut_status_records = 0;  // of them, after a status-only packet
   int unsigned cut_fault_records = 0;
-  bit late_abort = 0;  // abort a context from cycle d - 1 of the next packet
+  bit late_abort = 0;  // abort a context from cycle d of the next packet
   int unsigned late_abort_ctx = 0;
 
   assign key_cut   = key_valid && key_limit_on && key_packet_q && key_cycle >= key_deadline_q;
@@ -1257,7 +1257,7 @@ module tb_slx_cpl;
     forced_abort = '0;
     repeat (5) @(posedge clk);
 
-    // An abort that starts in cycle d - 1 counts from cycle d, so the record
+    // An abort that starts in cycle d counts from cycle d + 1, so the record
     // waits for the clearing and reads KEY_ERROR.
     key_limit = 60;
     late_abort_ctx = 3;
