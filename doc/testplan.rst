@@ -1300,10 +1300,16 @@ fails. Later draws only add rows, taken with ``--changed-since`` from the
 lines changed since the draw before, so their split by role follows the
 changed lines. Rows m54 to m59 are all in control units (``slx_cpl`` and
 ``slx_seq``), because no datapath line changed in that interval. Row m60
-was drawn in the same way from a changed line of ``slx_ring``.
+was drawn in the same way from a changed line of ``slx_ring``. Rows m61 to
+m70 come from the lines of the key result timeout in ``slx_key``,
+``slx_cpl`` and ``slx_regs``. Row m68 (the KEY_ABANDONED counter) is run
+against ``top_key_out_stuck_c1_w64``, because ``top_regs`` sees the counter
+only at reset.
 A row whose line no longer holds its old text leaves the table. Rows
 m08 (``slx_regs``) and m16 (``slx_stage``) left it this way, because the halt
-bit is now kept per core and the staging read enables are built per slot.
+bit is now kept per core and the staging read enables are built per slot,
+and m41 (``slx_key``) and m66 (``slx_cpl``) left it when the result timeout
+changed the valid of the key result stream and the cut flag of the slots.
 
 A row that no check kills passes only with an equivalence proof in the
 proof column or a reason in the waiver column. No row is waived at present.
