@@ -1313,13 +1313,13 @@ changed the valid of the key result stream and the cut flag of the slots.
 
 A row that no check kills passes only with an equivalence proof in the
 proof column or a reason in the waiver column. No row is waived at present.
-The survivors m01, m04, m06 and m22 are proved equivalent to the RTL.
+The survivors m01, m04, m06, m22 and m70 are proved equivalent to the RTL.
 ``make ci`` runs each proof as a check of its own (``mutant_proof_m01`` and
 so on, from ``make mutant-proofs``) before ``make mutants``, and a survivor
 with a proof passes only when its proof passed in the same run. ``make
 mutants`` alone runs the proof of such a row itself. A change to
-``slx_ctl``, ``slx_cpl`` or ``slx_chk`` that breaks an equivalence therefore
-fails both the proof check and the row.
+``slx_ctl``, ``slx_cpl``, ``slx_chk`` or ``slx_key`` that breaks an
+equivalence therefore fails both the proof check and the row.
 
 Each proof is a miter of the unit against its mutated copy, with the two
 driven by the same free inputs and every output compared in every cycle.
@@ -1339,10 +1339,11 @@ m01   slx_ctl    8      smtbmc yices, induction                 11 s
 m04   slx_cpl    64     smtbmc bitwuzla, induction              16 s
 m06   slx_ctl    8      smtbmc yices, induction                 12 s
 m22   slx_chk    64     abc ``lcorr``, ``scorr`` then ``pdr``   127 to 167 s
+m70   slx_key    any    smtbmc yices, induction                 5 to 9 s
 ====  =========  =====  ======================================  ============
 
 Times are wall-clock on one core of the shared build machine, for ``make
-mutant-proofs`` (m01 and m06), ``scripts/mutant_proofs.sh m04`` and
+mutant-proofs`` (m01 and m06), ``scripts/mutant_proofs.sh m04`` and m70, and
 ``taskset -c 0 scripts/mutant_proofs.sh m22``. In the ``slx_ctl`` miter, a
 set zero-seen flag always comes with a hold in flight and the lagged zero
 flag set, which force the hold without it. In the ``slx_chk`` miter, every
@@ -1367,6 +1368,14 @@ registers first so that their words start at zero too. The induction closes
 in one step with bitwuzla. The same induction with yices had not finished
 after ten minutes.
 
+The ``slx_key`` miter is built with two cores and two contexts, and it also
+passes with one core. Every register of the two copies is held equal,
+except the result packet timer (``out_timer_q``), which is equal while a
+packet is open. A closed packet reloads the timer in every cycle and never
+reads it, and the open flag resets to zero. Registers and memories without
+a reset start at zero, as in the ``slx_cpl`` miter, and the induction
+closes in one step with yices.
+
 As a check of the harness, faults that change the results were run through
 the same miters. A zero-seen flag that is also set on READ_AB breaks
 the ``slx_ctl`` invariants in the induction step, a delta register reset to all
@@ -1377,6 +1386,11 @@ of the m22 proof file). A writer that gives a result job the other slot
 (line 237 of ``slx_cpl_writer`` with the slot inverted) breaks the
 ``slx_cpl`` invariants in the induction step, and a BMC of that miter
 without its invariants finds ``res_slot_ready_o`` apart at step 13.
+In the ``slx_key`` miter, a timer reloaded with two less than the timeout,
+or decremented by two, breaks the timer invariant in the induction step,
+and a BMC without the invariants finds ``res_ready_o`` apart at step 4.
+Dropping the words of a packet that has not expired fails the
+``res_drop_o`` comparison in the induction step.
 
 The runner keeps each row to the work that its check needs:
 

@@ -47,6 +47,7 @@ for id in "$@"; do
     m01 | m06) module=slx_ctl proof=ctl_miter ;;
     m04) module=slx_cpl_writer proof=cpl_miter parent=rtl/top/slx_cpl.sv ;;
     m22) module=slx_chk proof=chk_miter ;;
+    m70) module=slx_key proof=key_miter ;;
     *) echo "FAIL $id has no proof"; failed=$((failed + 1)); continue ;;
   esac
   start=$(date +%s)
