@@ -6,6 +6,7 @@ class slx_tb_key_out_edge_tests extends slx_tb_key_race_tests;
   localparam int unsigned ReuseLimit = 300;  // KEY_TIMEOUT while every ID is held
   localparam int unsigned CtLimit = 40;  // KEY_TIMEOUT of the constant-time run with cuts
   localparam int unsigned CtJobs = 4;  // measured jobs per opcode and run
+  localparam int unsigned CtRunLimit = 150;  // KEY_TIMEOUT that puts the second cut inside the measured run
 
   typedef enum {
     PACKET_XGCD,  // fast XGCD with its result fields
@@ -189,6 +190,7 @@ class slx_tb_key_out_edge_tests extends slx_tb_key_race_tests;
                      ));
       checked++;
     end
+    if (checked == 0) slx_tb_error("key result watch: no cut packet was checked for ID reuse");
     slx_tb_note($sformatf("key result watch: %0d packets, %0d cut packets checked for ID reuse, data zero in %0d discard cycles",
                           out_packets.size(), checked, discard_edges));
   endfunction
@@ -563,6 +565,11 @@ class slx_tb_key_out_edge_tests extends slx_tb_key_race_tests;
     return count;
   endfunction
 
+  function bit on_key_out(slx_tb_key_plan cutters[$]);
+    foreach (cutters[i]) if (cutters[i].request != null && out_now.id == cutters[i].request.id) return 1;
+    return 0;
+  endfunction
+
   task measure_ct(int unsigned opcode, string name, int unsigned round, int mode,
                   output longint unsigned events[$]);
     slx_tb_key_plan plan;
@@ -581,6 +588,7 @@ class slx_tb_key_out_edge_tests extends slx_tb_key_race_tests;
     // cuts first, or cuts under way when the job is submitted
     if (mode != 0) begin
       longint unsigned start = slx_tb_cycle;
+      if (mode == 2) set_limit(CtRunLimit);
       submit_cutters(round, cutters);
       if (mode == 1) begin
         wait_records(100000);
@@ -589,9 +597,8 @@ class slx_tb_key_out_edge_tests extends slx_tb_key_race_tests;
         ready_always = 1;
       end else begin
         // both cutters must have left the core, so the measured job waits for nothing
-        while (!(out_open && cutters[1].request != null && out_now.id == cutters[1].request.id) &&
-               slx_tb_cycle - start < 4000)
-          cycles(1);
+        // the cutters may leave in either order on two cores, so wait for the second packet
+        while (!(cut_count(cutters) == 1 && out_open && on_key_out(cutters)) && slx_tb_cycle - start < 4000) cycles(1);
       end
     end
     plan = secret_ct(opcode, name);
@@ -612,6 +619,7 @@ class slx_tb_key_out_edge_tests extends slx_tb_key_race_tests;
     cycles(100);
     ready_always = 1;
     wait_records(100000);
+    if (mode == 2) set_limit(CtLimit);
     lite.read_ok(REG_KEY_ABANDONED, count_end);
     if (count_end != count_start + cutters.size())
       slx_tb_error($sformatf("%s: KEY_ABANDONED rose by %0d, expected %0d", plan.job.describe(), count_end - count_start,
@@ -623,6 +631,8 @@ class slx_tb_key_out_edge_tests extends slx_tb_key_race_tests;
     if (mode == 2 && (released == 0 || released + 2 >= plan.request.first_out))
       slx_tb_error($sformatf("%s: ready rose at %0d, too late for the packet offered at %0d", plan.job.describe(),
                              released, plan.request.first_out));
+    if (mode == 2 && (plan.request.in_cycles.size() == 0 || released <= plan.request.in_cycles[$]))
+      slx_tb_error($sformatf("%s: cuts ended at %0d, before its last key word was taken", plan.job.describe(), released));
     if (mode == 2)
       slx_tb_note($sformatf("key_out_ct: cuts of round %0d ended at +%0d, measured record at +%0d", round,
                             released - doorbell, record - doorbell));

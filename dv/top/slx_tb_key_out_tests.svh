@@ -146,14 +146,17 @@ class slx_tb_key_out_tests extends slx_tb_key_race_tests;
   // Banks that changed between the arm and the sample must read zero.
   function void check_result_banks(string name);
     int unsigned cleared = 0;
+    int unsigned per_core[CoresMax];
     if (!slx_tb_zero_done) begin
       slx_tb_error($sformatf("%s: the result banks were never sampled", name));
       return;
     end
     for (int unsigned i = 0; i < env.num_cores * ZeroResultBanks; i++) begin
       if (!slx_tb_zero_result_moved[i]) continue;
-      if (slx_tb_zero_result_clear[i]) cleared++;
-      else
+      if (slx_tb_zero_result_clear[i]) begin
+        cleared++;
+        per_core[i/ZeroResultBanks]++;
+      end else
         slx_tb_error($sformatf(
                      "%s: result bank %0d of core %0d holds data after its slot was cleared",
                      name,
@@ -162,7 +165,10 @@ class slx_tb_key_out_tests extends slx_tb_key_race_tests;
                      ));
     end
     slx_tb_note($sformatf("%s: %0d result banks cleared and read zero", name, cleared));
-    if (cleared == 0) slx_tb_error($sformatf("%s: no result bank was cleared while watched", name));
+    // Every core's last cut slot is cleared in the watch, so a core with no bank cleared kept secret data.
+    for (int unsigned core = 0; core < env.num_cores; core++)
+      if (per_core[core] == 0)
+        slx_tb_error($sformatf("%s: no result bank of core %0d was cleared while watched", name, core));
   endfunction
 
   // STREAM STUCK
