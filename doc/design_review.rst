@@ -1,12 +1,14 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had
-only the requirements and the plan. A second reading of the plan added the
-key-port and abort cases at the end of the table. The result timeout of
-the key result stream was reviewed the same way from the RTL change and the
-interface specification, in two rounds (rows 24 to 30). Each row gives the failing
-case, its severity, the fix and the test or run that covers it.
+These faults were found in the architecture plan before design work, by
+working concrete cases through it from the requirements and the plan alone
+(operations that meet on the same state, full queues, errors and resets in
+mid-operation). A second pass over the plan added the key-port and abort
+cases at the end of the table. Rows 24 to 30 come from working the same
+kind of cases through the key result timeout, against its RTL change and
+the interface specification. Each row gives the failing case, its
+severity, the fix and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -216,7 +218,7 @@ Faults found in the design
 
 These faults were found after design work began, by the upset campaign, the
 zeroize test and a reading of the completion path for the abort bound. They
-did not come from a review of the plan, and they are kept here with the same
+did not come from the design review, and they are kept here with the same
 columns.
 
 .. list-table::

@@ -1303,7 +1303,7 @@ changed lines. Rows m54 to m59 are all in control units (``slx_cpl`` and
 was drawn in the same way from a changed line of ``slx_ring``. Rows m61 to
 m70 come from the lines of the key result timeout in ``slx_key``,
 ``slx_cpl`` and ``slx_regs``. Row m68 (the KEY_ABANDONED counter) is run
-against ``top_key_out_stuck_c1_w64``, because ``top_regs`` sees the counter
+against ``top_key_out_stuck_c1_w64``, because ``top_regs_c1_w64`` sees the counter
 only at reset.
 A row whose line no longer holds its old text leaves the table. Rows
 m08 (``slx_regs``) and m16 (``slx_stage``) left it this way, because the halt
