@@ -301,7 +301,8 @@ task automatic case_registers();
   axi_resp_e resp;
   read_expect(RegId, 32'h534C_5847, '1, RESP_OKAY, "ID");
   read_expect(RegConfig,
-              32'(W) | (32'(NUM_CORES - 1) << 12) | (32'(NUM_CTX) << 15) | (32'(CreditJobs) << 20),
+              32'(W) | (32'(NUM_CORES - 1) << 12) | (32'(NUM_CTX) << 15) | (32'(CreditJobs) << 20) |
+              (32'(Release) << 28),
               '1, RESP_OKAY, "CONFIG");
   read_expect(RegStatus, 32'h7, '1, RESP_OKAY, "STATUS");
   write_expect(RegId, 0, RESP_SLVERR, "ID is read-only");
@@ -313,8 +314,10 @@ task automatic case_registers();
   write_expect(ctx_reg(0, RegCtxStatus), 0, RESP_SLVERR, "CTX_STATUS is read-only");
   read_expect(12'h024, 0, '1, RESP_OKAY, "KEY_DROPPED");
   write_expect(12'h024, 0, RESP_SLVERR, "KEY_DROPPED is read-only");
-  read_expect(12'h028, 0, '1, RESP_SLVERR, "unmapped global");
-  write_expect(12'h028, 0, RESP_SLVERR, "unmapped global write");
+  read_expect(12'h028, 0, '1, RESP_OKAY, "KEY_ABANDONED");
+  write_expect(12'h028, 0, RESP_SLVERR, "KEY_ABANDONED is read-only");
+  read_expect(12'h02C, 0, '1, RESP_SLVERR, "unmapped global");
+  write_expect(12'h02C, 0, RESP_SLVERR, "unmapped global write");
   read_expect(12'h054, 0, '1, RESP_SLVERR, "after BUSY3");
   read_expect(ctx_reg(0, 12'h2C), 0, '1, RESP_SLVERR, "unmapped context offset");
   read_expect(12'h900, 0, '1, RESP_SLVERR, "unmapped window");

@@ -20,6 +20,7 @@ module tb_slx_ring
   localparam int unsigned CtxLast = NUM_CTX - 1;  // second context of the two-context cases
 
   // REGISTER OFFSETS
+  localparam int unsigned Release = 1;  // CONFIG[31:28]
   localparam logic [11:0] RegId = 12'h000;
   localparam logic [11:0] RegConfig = 12'h004;
   localparam logic [11:0] RegCtrl = 12'h008;
