@@ -176,14 +176,19 @@ perf:
 faults:
 	@scripts/faults.sh 64 && scripts/faults.sh 1024
 
-# slx_core at W = 1,024 did not finish technology mapping in an hour, so
-# its iteration and control paths are timed unit by unit.
+# slx_core at W = 1,024 did not finish flattened technology mapping in an
+# hour, so its iteration and control paths are timed unit by unit. The whole
+# engine at W = 1,024 is mapped with its hierarchy kept, once with the wide
+# adder trees and Bezout variables as black boxes under the stock abc script,
+# and once whole under the lighter one.
 synth: results-clear
 	@$(RUN) synth_ctl_w1024 syn/synth.sh slx_ctl rtl/common.f rtl/core.f W=1024
 	@$(RUN) synth_bezout_w1024 env SYNTH_ABC=fast syn/synth.sh slx_red_bezout rtl/common.f rtl/core.f W=1024
 	@$(RUN) synth_red_w1024 env SYNTH_ABC=fast SYNTH_BLACKBOX=slx_red_bezout syn/synth.sh slx_red rtl/common.f rtl/core.f W=1024
 	@$(RUN) synth_core_w128 env SYNTH_BLACKBOX=slx_red_bezout syn/synth.sh slx_core rtl/common.f rtl/core.f W=128
 	@$(RUN) synth_top_w128_c1 syn/synth.sh slx_top rtl/top.f W=128 NUM_CORES=1
+	@$(RUN) synth_top_w1024_c2 env SYNTH_HIER=1 SYNTH_BLACKBOX="slx_red_bezout slx_csa" syn/synth.sh slx_top rtl/top.f W=1024 NUM_CORES=2
+	@$(RUN) synth_top_w1024_c2_fast env SYNTH_HIER=1 SYNTH_ABC=fast syn/synth.sh slx_top rtl/top.f W=1024 NUM_CORES=2
 	@scripts/summary.sh
 
 nct:
