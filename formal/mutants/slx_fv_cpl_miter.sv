@@ -22,6 +22,7 @@ module slx_fv_cpl_miter
     input slx_result_t [NUM_CORES-1:0]         res_done_i,
 
     input logic key_ready_i,
+    input logic key_drop_i,  // taken only with ready, as slx_key drives it
 
     input logic     err_valid_i,
     input slx_job_t err_job_i,
@@ -93,6 +94,7 @@ module slx_fv_cpl_miter
       .key_data_o          (key_data[0]),
       .key_last_o          (key_last[0]),
       .key_status_o        (key_status[0]),
+      .key_drop_i          (key_drop_i && key_ready_i),
       .err_valid_i         (err_valid_i),
       .err_job_i           (err_job_i),
       .err_ready_o         (err_ready[0]),
@@ -142,6 +144,7 @@ module slx_fv_cpl_miter
       .key_data_o          (key_data[1]),
       .key_last_o          (key_last[1]),
       .key_status_o        (key_status[1]),
+      .key_drop_i          (key_drop_i && key_ready_i),
       .err_valid_i         (err_valid_i),
       .err_job_i           (err_job_i),
       .err_ready_o         (err_ready[1]),
@@ -227,6 +230,7 @@ module slx_fv_cpl_miter
       `SAME(u_key.key_core_q) && `SAME(u_key.key_slot_q) && `SAME(u_key.key_info_q) &&
       `SAME(u_key.key_field_q) && `SAME(u_key.key_word_q) && `SAME(u_key.key_left_q) &&
       `SAME(u_key.key_pend_q) && `SAME(u_key.key_pend_last_q) && `SAME(u_key.key_pend_bank_q) &&
+      `SAME(u_key.key_expired_q) &&
       `SAME_FIFO(u_key.u_status_queue) && `SAME_FIFO(u_key.u_key_words);
 
   assign same_reorder = `SAME(u_reorder.expected_q) && `SAME(u_reorder.present_q) &&
