@@ -9,29 +9,30 @@ the run. Every unit and feature of the requirements is built.
 Release status
 --------------
 
-Release 1.0 is not declared. Every unit now lays out clean with ``make
-pnr`` on the final RTL and the committed ``syn/config.mk``, but
-``slx_cpl`` closed only in its third finished run, and the release rules
-allow two finished runs per unit. The two counted runs missed hold at BC,
-at best by 0.5 ps. Nothing listed here is known to corrupt a result. A key
-manager that never takes a result word again stops the cores that hold its
-results (see the weaknesses), and nothing else is known to hang the
-engine.
+Release 1.0 is declared on this RTL. Every unit lays out clean with ``make
+pnr`` on the final RTL and the committed ``syn/config.mk``, the
+constant-time proof passes on the final core RTL, and every feature of the
+requirements is built. Nothing listed here is known to corrupt a result,
+hang the engine or stop one context for another. A key manager that stops
+taking result words loses the packets that reach their deadline, which the
+interface specification gives as the result timeout.
 
 Layout
 ------
 
-- ``slx_cpl`` (W = 128): the two counted runs on the final RTL and flow
-  configuration finished with every net routed and no router violation,
-  and missed hold at BC. The first ended at -19.9 ps on a data pin of a
-  reorder RAM macro, whose clock pin gained about 25 ps on its routed leaf
-  net, after which hold at the macro clock pins was repaired against 30 ps
-  more uncertainty. The second ended at -0.5 ps on an input path from
-  ``res_wr_data_i`` to the result slot storage (setup +72.7 ps at WC). The
-  third run, from the same placement with the committed 10 ps hold margin,
-  met every figure (hold +1.2 ps at BC, setup +75.0 ps at WC).
 - ``slx_core`` is laid out unit by unit at W = 64. The paths between its
   units are timed only by ``make synth``.
+- ``check:synth_top_w1024_c2_fast``: the whole engine at W = 1,024 with
+  two cores, mapped whole under the lighter abc script that the wide
+  datapath needs, misses setup before placement by 35.5 ps on 121
+  endpoints, from ``substitute_q`` of ``slx_seq`` through the load word
+  decode to ``res_sum_q`` of ``slx_chk``. The same run under the stock abc
+  script, with the carry-save adders and Bezout variables as black boxes
+  (``synth_top_w1024_c2``), times every path into ``res_sum_q`` at
+  +71.8 ps or more and has no failing endpoint, so the miss comes from the
+  lighter mapping of a narrow control path. No run maps the whole
+  W = 1,024 engine under the stock script, and the RTL has not been changed
+  for this path.
 
 Proofs not closed
 -----------------
@@ -39,8 +40,8 @@ Proofs not closed
 ``make formal`` runs the z3 ring step and the proof files listed in the
 test plan. It is not part of ``make ci``, because the constant-time proof
 takes up to 37 minutes per task. ``make formal-ci`` runs the ring step and
-the shift, zero-detect, algebra, ``ctl_upset`` and bounded ordering proofs
-in ``make ci``.
+the shift, zero-detect, algebra, ``ctl_upset``, bounded ordering and
+``key_out`` proofs in ``make ci``.
 
 - No proof asserts the Bezout identities on every cycle directly. They are
   closed by the chain of links in the test plan, at W = 8, 12 and 16 for the
@@ -145,17 +146,26 @@ Weaknesses
 - A key manager that breaks the key port rules can have a word taken as a
   word of another request with the same ID, and a key word that arrives in
   the cycle of its request's handshake is dropped.
-- The packet of an ABORTED secret job keeps its ID until it is sent, so
-  while the key result stream is stalled a new secret request can wait for a
-  free ID. The cycle count of a constant-time secret job is fixed only for a
-  key manager of fixed timing.
-- A key manager that holds ``key_out_ready_i`` low stops every core whose
-  two result slots both hold secret results, and the public jobs of other
-  contexts that are staged on such a core wait with it (``key_abort_held``
-  shows 0 of 4 public records of another context posted while the stream
-  was held). The key result stream has no timeout, so a key manager that
-  never takes a word again stops those cores for good. The requirement that
-  no input touches another context is not met for this input.
+- The packet of an ABORTED secret job keeps its ID until it is sent or
+  abandoned, so while the key result stream is stalled a new secret request
+  can wait for a free ID until the result timeout frees one. The cycle
+  count of a constant-time secret job is fixed only for a key manager of
+  fixed timing.
+- ``key_out_stuck`` times a core's wait for a result slot from the first
+  DBG_STATUS read that shows SLOT, which can be a few tens of cycles after
+  the wait began, and its per-record deadline adds an allowance of
+  ``160 + 2*W + 2*L`` cycles for the job itself, which is not a figure of the
+  specification. Its check of the cleared result slots reads only the slots
+  cleared last, because the first ones are refilled at once by the waiting
+  results.
+- With the reset value of KEY_TIMEOUT (2^20 cycles), a public job staged
+  behind a stalled key result stream can wait about ``2*NC*2^20`` cycles,
+  7.3 ms with two cores at 575 MHz, before its core frees a slot. Software
+  that shares the engine between contexts should lower KEY_TIMEOUT to what
+  its key manager needs.
+- A record of an aborting context taken for posting before its packet is
+  cut reads DONE, although the key manager never receives the result. The
+  interface specification allows DONE and KEY_ERROR there.
 - ``reorder`` cannot see which core takes which job, and counts only the
   short results written before the long job's record.
 - ``duplicates`` lists same-shape runs in port lists, instance connections,

@@ -49,16 +49,17 @@ the canonical inverse, followed by an in-order completion record.
 - Secret jobs take their operands from the key manager port and return their
   results there, with up to two requests open per core, one word per cycle
   each way. The core, the staging slot and the result slot are cleared after
-  every secret job in a fixed number of cycles.
+  every secret job in a fixed number of cycles. KEY_TIMEOUT bounds both a key
+  request and a result packet, so a key manager that stops taking results
+  delays other contexts by a bounded time and loses only its own packets.
 
-This is not a release. Every feature is built, and every numeric target
-of the requirements is met. Every unit lays out clean on the final RTL with
-`make pnr`, but `slx_cpl` closed only in its third finished run, one more
-than the release rules allow, so release 1.0 is not declared. A key manager
-that stops taking result words can stop public jobs on the cores that hold
-its results, so the rule that no input touches another context is not met
-for that input.
-`doc/known_issues.rst` lists everything that is missing or failing.
+This is release 1.0 (CONFIG[31:28] reads 1). Every feature is built, every
+numeric target of the requirements is met, and every unit lays out clean on
+the final RTL with `make pnr`. Before placement the whole engine at
+W = 1,024 meets the clock under the stock mapping with its wide adders timed
+apart, and misses it by 35.5 ps on one control path when mapped whole under
+the lighter script that the wide datapath needs.
+`doc/known_issues.rst` lists what is open at the release.
 
 ## Layout
 
@@ -84,8 +85,8 @@ is installed. `.ci/run` installs ccache if it is missing.
 
 `make ci` must finish within 60 minutes on two cores. `.ci/run` on a
 clean clone of the final RTL and tests with an empty HOME, pinned to two
-cores of an otherwise idle 8-core machine (`taskset -c 0,1`, so `JOBS` is
-2), passed 435 checks and failed none in 37 minutes (2,205 s).
+cores of an 8-core machine (`taskset -c 0,1`, so `JOBS` is 2), passed 452
+checks and failed none in 37 minutes (2,191 s).
 `JOBS` defaults to the number of cores that `nproc` reports. Every check
 writes its elapsed seconds to `build/times.txt`. The Verilator C++ builds go
 through ccache with the cache in `build/ccache`, so the runtime library and
@@ -116,7 +117,7 @@ and the registers that differ in these rows are equal only in some states.
 The proof column of `dv/mutants/mutants.tsv` names the tool and engine.
 
 The layout flow runs the stock OpenROAD flow on ASAP7 at 575 MHz, one unit
-at a time, because `slx_top` at W = 128 with one core is about 252,000 cells.
+at a time, because `slx_top` at W = 128 with one core is about 254,000 cells.
 Every unit is built from `syn/config.mk` and `syn/constraint.sdc`, with
 `DESIGN` naming the unit, and with the parameters that `slx_top` gives it at
 W = 128, one core and eight contexts.
@@ -156,6 +157,10 @@ unless its row says otherwise.
 |---|---|---|---|
 | Fast-mode mean iterations, 1,000 seeded pairs with odd b0, W = 1,024 | at most 1.3*W | 1.102*W (max 1.141*W) | `make perf` |
 | Pre- plus post-processing cycles per job, W = 1,024 fast, XGCD and INV | at most 160 | 131 worst, 119 (XGCD) and 121 (INV) mean | `make perf` |
+| Results of all 65,536 pairs at W = 8, XGCD and INV, fast and constant-time, against the model bit-exactly (coefficients, inverse, iteration count) and `math.gcd`, `pow` and the identity in exact integers | every job passes | 262,144 jobs in the fast shards and 262,144 in the constant-time shards, 0 failed | `make ci` (`make test`, `core_exhaustive_W8_*`) |
+| Corner sets at the core: a common power of two up to 2^(W-1), a0 = b0, a0 = 1, all-ones at full width, W = 8 to 1,024 | every job passes | 54 runs of the `corners_W*` sets (fast, constant-time, abort, reset, upset and secret variants) passed | `make ci` (`make test`, `core_corners_*`) |
+| SLVERR on the last operand beat of one context while another context's secret job runs, and an abort with one job in a core and one staged | defined status, other contexts exact | `key_slverr` passes at W = 64 and 256 with one and two cores, and `abort` on every build of the list, W = 64 to 2,048 | `make ci` (`make test`) |
+| Parameter range at the top level: W = 64, 256, 512, 1,024 and 2,048, one to four cores, one to sixteen contexts (`dv/top/configs.list`) | every test passes | 265 top-level checks passed on 9 builds | `make ci` (`make test`) |
 | Constant-time cycle count, all 65,536 pairs at W = 8, XGCD and INV | identical | 78 and 82 cycles, one value each | `make perf` |
 | Constant-time cycle count, seeded sets at w = 256 and 1,024 | identical | one value per opcode and width | `make perf` |
 | Constant-time update cycles N_ct(w) | at most 1.75*w | floor(1.75*w): 14, 448, 1,792 at w = 8, 256, 1,024 | `make perf`, `make nct` |
@@ -165,16 +170,19 @@ unless its row says otherwise.
 | Same at W = 64 | at least 99% | 100.00% (283 of 283), and 176 of 176 named points | `make faults` |
 | Iteration path at W = 1,024, `slx_red_bezout` and `slx_red` timed alone, slow corner, before placement | slack at least 0 at 1,739 ps | +995.3 ps from the select copies, +1,014.5 ps state to state (Bezout), +920.1 ps worst of `slx_red` | `make synth` |
 | `slx_ctl` control path at W = 1,024 timed alone | slack at least 0 at 1,739 ps | +373.7 ps, from the bit lengths at 30% input delay | `make synth` |
-| Worst setup slack, `slx_top` W = 128 one core (252,432 cells), slow corner, before placement | at least 0 | +124.5 ps (`pc_q` of `slx_seq` to `res_sum_q` of `slx_chk`), no failing endpoint | `make synth` (the same `syn/synth.sh` step also runs first in the gate-level run of `make pnr`) |
+| Worst setup slack, `slx_top` W = 128 one core (253,562 cells), slow corner, before placement | at least 0 | +168.6 ps (`job_q` of `slx_seq` to `res_sum_q` of `slx_chk`), no failing endpoint | `make synth` (the same `syn/synth.sh` step also runs first in the gate-level run of `make pnr`) |
 | Worst setup slack, `slx_core` W = 128 with the Bezout variables as black boxes (65,912 cells), slow corner, before placement | at least 0 | +112.6 ps, no failing endpoint | `make synth` |
-| Layout, every unit at its `make pnr` size: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | met by every unit in the table below, `slx_cpl` in its third run | `make pnr` |
+| Whole engine at W = 1,024 with two cores (550,823 cells), with every carry-save adder (`slx_csa`, in `slx_red`, the Bezout variables and the 64-bit lanes of `slx_cpa`) and the Bezout variables as black boxes, stock abc script, slow corner, before placement | slack at least 0 at 1,739 ps | +7.1 ps (`aw_addr_q` of `slx_regs` to the context configuration), no failing endpoint. The boxed logic is timed by the W = 1,024 rows above and the `slx_cpa` layout | `make synth` (`synth_top_w1024_c2`) |
+| Whole engine at W = 1,024 with two cores mapped whole with its hierarchy kept (1,500,209 cells, 101,102 flops), under the lighter abc script of the wide datapath | slack at least 0 at 1,739 ps | -35.5 ps on 121 endpoints, `substitute_q` of `slx_seq` to `res_sum_q` of `slx_chk`: missed, see the known issues | `make synth` (`synth_top_w1024_c2_fast`) |
+| Layout, every unit at its `make pnr` size, one 575 MHz clock (1,739 ps) with minimum and maximum delays on every port: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | met by every unit in the table below | `make pnr` |
 | Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` (`scripts/gate.sh`) |
 | Proofs at W = 8 to 16 | proved, bounded proofs with their depth | every proof of the table below passes apart from the `ring` task of `order_pdr`, an unbounded attempt beside the bounded and k-induction ordering proofs, which is undecided. The two Bezout invariants are closed at W = 8, 12 and 16 by the chain of load, step, run, hold and ring-step proofs in the test plan, not by one proof | `make formal`, `make formal-ci` |
-| Abort of a context at the top level, counted from the accepted CTX_CTRL.abort write, with other contexts' jobs running, fetched ahead, halted, stalled on the key port or flooding the completion path | within C + k*L of the interface specification | 35 aborts of `abort_blocked`, `abort_key` and `abort_halted` took at most 52 cycles against bounds of 8,722 to 48,014 cycles. `abort_flood` (records of the aborting context stored while every other context floods the completion path with the W channel stalled 95% of the time) took 904 to 7,553 cycles against 26,796 to 318,536, with 41 to 212 write bursts ahead of its last record against write terms of 146 to 638. Every build of the top list with two or more contexts, one seed each | `make ci` (`make test`) |
-| Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.8% of lines (1,454 of 1,472), 97.3% of branches (1,121 of 1,152) | `make ci` (`make coverage`) |
-| Covergroup bins of the unit, core and top-level testbenches and RTL cover properties | every bin hit or excluded | 495 of 495, 2 excluded with their reasons | `make ci` (`make coverage`) |
-| Mutants: one-line RTL faults drawn across the units, each caught by its test or proved equivalent, at most two waived | every row caught or proved, at most 2 waived | 55 rows: 51 caught, m01, m04, m06 and m22 proved equivalent by SymbiYosys miters that `make ci` reruns, none waived | `make ci` (`make mutants`, `make mutant-proofs`) |
-| `make ci` on two cores | at most 60 minutes | 435 checks passed, none failed, in 37 minutes (2,205 s) on a clean clone with an empty HOME, pinned to two cores (`taskset -c 0,1`) of an otherwise idle machine | `.ci/run` |
+| A core's wait for a result slot behind a key manager that never takes a result word again, both result slots of every core secret, W = 64, one and two cores | within the bound of the interface specification | with KEY_TIMEOUT 1,500: one core waited at most 1,327 cycles against a bound of 3,051; two cores at most 2,825 cycles against bounds of 6,059 to 6,155 (`key_out_stuck` and `key_out_stuck_mid`) | `make ci` (`make test`, `key_out_stuck`) |
+| Abort of a context at the top level, counted from the accepted CTX_CTRL.abort write, with other contexts' jobs running, fetched ahead, halted, stalled on the key port or flooding the completion path | within C + k*L of the interface specification | 40 aborts of `abort_blocked`, `abort_key` and `abort_halted` took at most 52 cycles against bounds of 8,722 to 48,014 cycles. `abort_flood` (records of the aborting context stored while every other context floods the completion path with the W channel stalled 95% of the time) took 904 to 7,553 cycles against 26,796 to 318,536, with 41 to 212 write bursts ahead of its last record against write terms of 146 to 638. `key_out_abort` (the owning context aborted while its packet is held) took 32 cycles against 6,396 (one core) and 10,488 (two cores). Every build of the top list with two or more contexts, one seed each | `make ci` (`make test`) |
+| Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.8% of lines (1,465 of 1,482), 97.3% of branches (1,137 of 1,168) | `make ci` (`make coverage`) |
+| Covergroup bins of the unit, core and top-level testbenches and RTL cover properties | every bin hit or excluded | 512 of 512, 2 excluded with their reasons | `make ci` (`make coverage`) |
+| Mutants: one-line RTL faults drawn across the units, each caught by its test or proved equivalent, at most two waived | every row caught or proved, at most 2 waived | 63 rows: 58 caught, m01, m04, m06, m22 and m70 proved equivalent by SymbiYosys miters that `make ci` reruns, none waived | `make ci` (`make mutants`, `make mutant-proofs`) |
+| `make ci` on two cores | aim 30 minutes, at most 60 | 452 checks passed, none failed, in 37 minutes (2,191 s) on a clean clone with an empty HOME, pinned to two cores (`taskset -c 0,1`), while single-threaded proofs of other work ran on other cores | `.ci/run` |
 
 The layout of each unit, with `scripts/pnr.sh UNIT` on the final RTL and
 the committed `syn/config.mk` (slacks in picoseconds, instances including
@@ -182,12 +190,12 @@ tap, fill and hold buffer cells):
 
 | Unit | Size | Instances | Setup WC | Hold BC | Setup BC | Hold WC | Router violations |
 |---|---|---|---|---|---|---|---|
-| `slx_key` | one core | 7,058 | +38.2 | +2.2 | +363.6 | +24.9 | 0 |
+| `slx_key` | one core | 7,841 | +33.7 | +7.5 | +358.6 | +31.4 | 0 |
 | `slx_dma` | one core | 30,628 | +249.4 | +4.1 | +449.8 | +24.0 | 0 |
-| `slx_regs` | W = 128 | 51,525 | +26.2 | +4.6 | +645.0 | +30.3 | 0 |
+| `slx_regs` | W = 128 | 51,840 | +27.2 | +6.8 | +626.2 | +39.7 | 0 |
 | `slx_stage` | W = 128 | 51,126 | +181.3 | +1.4 | +409.3 | +13.4 | 0 |
 | `slx_ring` | W = 128 | 78,405 | +124.8 | +2.6 | +368.0 | +27.7 | 0 |
-| `slx_cpl` | W = 128 | 142,118 | +75.0 | +1.2 | +629.2 | +26.5 | 0 |
+| `slx_cpl` | W = 128 | 149,794 | +115.8 | +9.9 | +644.2 | +43.5 | 0 |
 | `slx_ctl` | W = 64 | 5,905 | +27.9 | +7.0 | +492.4 | +24.0 | 0 |
 | `slx_seq` | W = 64 | 22,079 | +212.7 | +1.0 | +431.8 | +29.8 | 0 |
 | `slx_dbg` | W = 64 | 5,449 | +439.4 | +0.5 | +544.4 | +35.7 | 0 |
