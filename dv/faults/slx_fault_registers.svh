@@ -37,6 +37,7 @@
 `SLX_FAULT_REG("seq.ct_last_q", u_core.u_seq.ct_last_q)
 `SLX_FAULT_REG("seq.job_parity_q", u_core.u_seq.job_parity_q)
 `SLX_FAULT_REG("seq.power_residue_q", u_core.u_seq.u_decode.power_residue_q)
+`SLX_FAULT_REG("seq.sum_exponent_q", u_core.u_seq.u_decode.sum_exponent_q)
 `SLX_FAULT_REG("seq.bubble1_q", u_core.u_seq.bubble1_q)
 `SLX_FAULT_REG("seq.bubble2_q", u_core.u_seq.bubble2_q)
 

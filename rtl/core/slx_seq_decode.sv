@@ -215,21 +215,21 @@ module slx_seq_decode
   // CHECKER CONTROL
   // the SUM pass runs q words late, so its first word has weight 2^(-64q)
   logic [7:0] triple_shift, shift_residue;
+  logic [5:0] sum_exponent_q;
 
   assign triple_shift = 8'(3) * 8'(word_shift);
   assign shift_residue = (triple_shift >= 8'd61) ? triple_shift - 8'd61 : triple_shift;
   assign chk_clear_o = state_i == SQ_SWEEP || state_i == SQ_ABORT || state_i == SQ_ZERO;
-  assign chk_start_exponent_o = (state_i == SQ_PASS && pass_i == PS_SUM && shift_residue != '0) ?
-      6'(8'd61 - shift_residue) : 6'd0;
+  assign chk_start_exponent_o = (state_i == SQ_PASS && pass_i == PS_SUM) ? sum_exponent_q : 6'd0;
   assign chk_check_start_o = state_i == SQ_PASS && pass_i == PS_COEF && cpa_done_i;
   assign chk_sign_o = sign_r_i;
 
   // RESULT PORT CHECK
   // An inverse is checked against c + k*M instead, except the zero written
   // for a modulus of 1.
-  // The power residue is registered to keep the mod-61 reduction off the path
-  // into the port comparison. Its inputs are fixed from dispatch, long before
-  // the first result word.
+  // The power residue and the weight of the first SUM word are registered to
+  // keep the mod-61 reductions off the paths into the residues. Their inputs
+  // are fixed from dispatch, long before the first pass.
   logic [7:0] power_sum;
   logic [5:0] power_residue_q;
 
@@ -238,11 +238,14 @@ module slx_seq_decode
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       power_residue_q <= '0;
+      sum_exponent_q  <= '0;
     end else if (zeroize_end_i) begin
       power_residue_q <= '0;
+      sum_exponent_q  <= '0;
     end else begin
       power_residue_q <= (power_sum >= 8'd122) ? 6'(power_sum - 8'd122) :
                          (power_sum >= 8'd61) ? 6'(power_sum - 8'd61) : 6'(power_sum);
+      sum_exponent_q <= (shift_residue != '0) ? 6'(8'd61 - shift_residue) : 6'd0;
     end
   end
 
@@ -288,7 +291,8 @@ module slx_seq_decode
   end
 
   // ASSERTIONS
-  `SLX_ASSERT(ResidueZeroized, zeroize_end_i |=> power_residue_q == '0, clk_i, rst_ni)
+  `SLX_ASSERT(ResidueZeroized, zeroize_end_i |=> power_residue_q == '0 && sum_exponent_q == '0,
+              clk_i, rst_ni)
   `SLX_ASSERT_KNOWN(CommandKnown, {cmd_o, const_cmd_o, cpa_pass_o}, clk_i, rst_ni)
 
 endmodule
