@@ -16,6 +16,7 @@
 `SLX_FAULT_REG("seq.result_q.write_data", u_core.u_seq.result_q.write_data)
 `SLX_FAULT_REG("seq.result_q.iterations", u_core.u_seq.result_q.iterations)
 `SLX_FAULT_REG("seq.substitute_q", u_core.u_seq.substitute_q)
+`SLX_FAULT_REG("seq.substitute2_q", u_core.u_seq.substitute2_q)
 `SLX_FAULT_REG("seq.stream_q", u_core.u_seq.stream_q)
 `SLX_FAULT_REG("seq.rerun_q", u_core.u_seq.rerun_q)
 `SLX_FAULT_REG("seq.count1_q", u_core.u_seq.count1_q)

@@ -118,6 +118,7 @@ module slx_seq
 
   // job facts
   logic is_inv, ct, substitute_q, substitute_d, swap;
+  logic substitute2_q;  // second copy, compared
   logic [PowerBits-1:0] power;
   logic [CountBits-1:0] ct_count_q;
   logic ct_last_q;  // the next ITER cycle is the last of a constant-time run
@@ -170,7 +171,8 @@ module slx_seq
   assign job_error = ^{job_q, job_parity_q};
   assign token_error = ^{result_q.job, job_q.job};
   assign count_error = (state_q == SQ_PASS || state_q == SQ_FINISH) &&
-      result_q.iterations != ((substitute_q || job_q.job.secret) ? '0 : iter2_q);
+      (result_q.iterations != ((substitute_q || job_q.job.secret) ? '0 : iter2_q) ||
+       substitute_q != substitute2_q);
 
   // NEXT STATE
   always_comb begin
@@ -284,7 +286,8 @@ module slx_seq
         if (aborting) begin
           state_d = SQ_ABORT;
         end else if (!zero_now || !zero1_d || zero1_q != zero2_q || count1_q != count2_q ||
-                     iter1_q != iter2_q || (ct && count1_q != ct_total) || ctl_upset_i) begin
+                     iter1_q != iter2_q || (ct && count1_q != ct_total) || ctl_upset_i ||
+                     substitute_q != substitute2_q) begin
           state_d = SQ_FAIL;
         end else begin
           state_d = SQ_SLOT;
@@ -380,6 +383,8 @@ module slx_seq
           if (!rerun_q) begin
             rerun_d = 1'b1;
             result_d.rerun = 1'b1;
+            substitute_d = job_q.job.ct &&
+                (job_q.op_status == ST_ZERO_OPERAND || job_q.op_status == ST_RANGE_ERROR);
             state_d = SQ_LOAD;
           end else begin
             result_d.status = ST_FAULT;
@@ -516,6 +521,7 @@ module slx_seq
       job_q <= '0;
       result_q <= '0;
       substitute_q <= 1'b0;
+      substitute2_q <= 1'b0;
       stream_q <= 1'b0;
       rerun_q <= 1'b0;
       count1_q <= '0;
@@ -543,6 +549,9 @@ module slx_seq
       pc_q <= pc_d;
       result_q <= result_d;
       substitute_q <= substitute_d;
+      if (state_q == SQ_DISPATCH || (state_q == SQ_FAIL && state_d == SQ_LOAD)) begin
+        substitute2_q <= substitute_d;
+      end
       stream_q <= stream_d;
       rerun_q <= rerun_d;
       count1_q <= count1_d;
@@ -665,8 +674,8 @@ module slx_seq
   `SLX_ASSERT(TakeOnlyValid, !job_take_o || job_valid_i, clk_i, rst_ni)
   `SLX_ASSERT(WordsOnlyWhenStreaming, !word_valid_i || stream_q, clk_i, rst_ni)
   `SLX_ASSERT(LoadWithinWords, state_q != SQ_LOAD || pc_q <= 8'(LoadLast), clk_i, rst_ni)
-  `SLX_ASSERT(CopiesAgree, count1_q == count2_q && zero1_q == zero2_q && iter1_q == iter2_q, clk_i,
-              rst_ni)
+  `SLX_ASSERT(CopiesAgree, count1_q == count2_q && zero1_q == zero2_q && iter1_q == iter2_q &&
+              substitute_q == substitute2_q, clk_i, rst_ni)
 
   logic state_cleared;
 
