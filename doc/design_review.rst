@@ -217,7 +217,8 @@ Faults found in the design
 --------------------------
 
 These faults were found after design work began, by the upset campaign, the
-zeroize test and a reading of the completion path for the abort bound. They
+zeroize test, a reading of the completion path for the abort bound and the
+whole-engine synthesis. They
 did not come from the design review, and they are kept here with the same
 columns.
 
@@ -328,3 +329,22 @@ columns.
      - The bound holds as stated, because the per-packet term has 2 cycles
        to spare for each of the ``2*NC`` packets.
      - ``key_out_stuck``, ``key_out_stuck_mid``.
+   * - 31
+     - An upset of the operand substitute flag of ``slx_seq`` in ITER of a
+       constant-time INV with valid operands turns the job into a
+       substituted one. Its zero result passes the port check, and the job
+       ends DONE with a wrong inverse.
+     - high
+     - The flag is kept in two copies, set only at dispatch and from the
+       held job on a rerun, and compared at POST and in every pass.
+     - ``make faults`` at W = 64, which drew the failing point, with
+       ``seq.substitute2_q`` in the upset table.
+   * - 32
+     - The whole engine at W = 1,024 under the lighter mapping missed the
+       clock by 35.5 ps from the substitute flag and the common power
+       through the mod-61 reduction of the first SUM word's weight into
+       the residues of ``slx_chk``.
+     - medium
+     - The weight is registered in ``slx_seq_decode``. Its inputs are fixed
+       from dispatch, so the pass schedule is unchanged.
+     - ``make synth`` (``synth_top_w1024_c2_fast``), ``make perf``.

@@ -22,24 +22,13 @@ Layout
 
 - ``slx_core`` is laid out unit by unit at W = 64. The paths between its
   units are timed only by ``make synth``.
-- ``check:synth_top_w1024_c2_fast``: the whole engine at W = 1,024 with
-  two cores, mapped whole under the lighter abc script that the wide
-  datapath needs, misses setup before placement by 35.5 ps on 121
-  endpoints, from ``substitute_q`` of ``slx_seq`` through the load word
-  decode to ``res_sum_q`` of ``slx_chk``. The same run under the stock abc
-  script, with the carry-save adders and Bezout variables as black boxes
-  (``synth_top_w1024_c2``), times every path into ``res_sum_q`` at
-  +71.8 ps or more and has no failing endpoint, so the miss comes from the
-  lighter mapping of a narrow control path. No run maps the whole
-  W = 1,024 engine under the stock script, and the RTL has not been changed
-  for this path.
 
 Proofs not closed
 -----------------
 
 ``make formal`` runs the z3 ring step and the proof files listed in the
 test plan. It is not part of ``make ci``, because the constant-time proof
-takes up to 37 minutes per task. ``make formal-ci`` runs the ring step and
+takes up to 50 minutes per task on a loaded machine. ``make formal-ci`` runs the ring step and
 the shift, zero-detect, algebra, ``ctl_upset``, bounded ordering and
 ``key_out`` proofs in ``make ci``.
 
@@ -95,8 +84,11 @@ Upset campaign
 
 ``make faults`` (1,000 uniform points, 225 named points and 14 directed
 ones, seed 1) reports every result-changing upset at both widths on the
-final RTL: 283 of 283 uniform and 176 of 176 named at W = 64 (6,546 flops),
-and 603 of 603 uniform and 182 of 182 named at W = 1,024 (25,013 flops).
+final RTL: 296 of 296 uniform and 176 of 176 named at W = 64 (6,553 flops),
+and 611 of 611 uniform and 182 of 182 named at W = 1,024 (25,020 flops).
+On the RTL before the second copy of the operand substitute flag, one
+uniform point at W = 64 (the flag upset in ITER of a constant-time INV)
+gave a wrong result with DONE, and the copy was added for it.
 One result in four is held back for one to four cycles, and every upset of
 the job token or its parity in the transfer cycle ended as FAULT in its own
 context and slot. What the campaign does not reach:

@@ -688,7 +688,9 @@ ZEROIZE before the HANDOFF of a secret job.
 compared copies and the debug halt, and ``slx_seq_decode`` decodes the
 commands to ``slx_red``, ``slx_cpa`` and ``slx_chk`` from the state, the pass
 and the pass counter. The decode also holds the registered power residue of
-the port check. The split changed no behaviour. Yosys proved the split unit
+the port check and the registered weight of the first SUM word, whose
+inputs are fixed from dispatch. Both keep the substitute flag and the common
+power off the paths into the residues of ``slx_chk``. The split changed no behaviour. Yosys proved the split unit
 equivalent to the single module it replaced (flattened, ``equiv_make``,
 ``equiv_simple -seq 2``, ``equiv_induct``, ``equiv_status -assert``) at W =
 64, 256 and 1,024 with eight contexts. The proof is not part of any make
@@ -705,7 +707,17 @@ copies that compute their next values from their own state and are compared
 at POST. A constant-time run ends when its count reaches the bound or passes
 it, and POST fails a run whose count is not the bound plus the zero lag. The
 watchdog covers both modes. LOAD has no watchdog, so a load whose word
-counter passes the last word and the CPA drain fails at once and reruns. A parity bit over the job token is taken when the
+counter passes the last word and the CPA drain fails at once and reruns.
+
+The operand substitute flag of a constant-time job with a bad operand is
+also kept in two copies. They are set only at dispatch and again from the
+held job on a rerun, so an upset of one copy cannot follow into the other.
+They are compared at POST, which fails the run, and in every pass and in
+FINISH, where a mismatch ends the job as FAULT with no write. Without the
+second copy an upset of the flag in ITER turned a valid job into a
+substituted one whose zero result passed every check.
+
+A parity bit over the job token is taken when the
 job is taken, and a parity error or a mismatch between the held token and the
 result token ends the job as FAULT with no write. The parity of the token
 copied into the result and a copy of its routing fields are also taken from
@@ -885,7 +897,7 @@ unit at that width, with the Bezout variables as black boxes in the
 ``slx_red`` run and a single mapping pass (``syn/abc_fast.script``) for
 ``slx_red`` and ``slx_red_bezout``.
 
-All five runs of ``make synth`` meet the clock:
+Every run of ``make synth`` meets the clock:
 
 =========================================  =======  ======  ===========  ==========================================
 Run                                        Cells    Flops   Worst slack  Worst path
@@ -893,17 +905,20 @@ Run                                        Cells    Flops   Worst slack  Worst p
 ``slx_ctl`` W = 1,024                      4,237    1,237   +373.7 ps    bit length inputs to the u select copies
 ``slx_red_bezout`` W = 1,024 (u)           89,595   2,054   +622.9 ps    state to the shared drop port
 ``slx_red`` W = 1,024, Bezout as boxes     67,381   8,454   +920.1 ps    constant command to ``a0_q``
-``slx_core`` W = 128, Bezout as boxes      65,912   6,448   +112.6 ps    ``job_q`` of ``slx_seq`` to ``res_sum_q``
-``slx_top`` W = 128, one core              252,257  29,624  +144.0 ps    ``job_q`` of ``slx_seq`` to ``res_sum_q``
+``slx_core`` W = 128, Bezout as boxes      65,459   6,455   +199.4 ps    ``state_q`` of ``slx_seq`` to ``res_sum_q``
+``slx_top`` W = 128, one core              253,539  29,698  +225.4 ps    ``state_q`` of ``slx_seq`` to ``res_sum_q``
 =========================================  =======  ======  ===========  ==========================================
 
 Inside a Bezout variable at W = 1,024 the state-to-state path through the
 candidate trees, the late select and the shift correction has +1,014.5 ps,
 and the path from the select copies +995.3 ps. The ports that feed the
 partner variable's mux have +658.7 ps against 30% of the period. The
-checker residues are the tightest paths of the core, because the job token
-selects the fold weight ahead of four 61-bit rotations and three carry-save
-levels. No path crosses a unit of ``slx_core`` unregistered except the
+checker residues are the tightest paths of the core, because the sequencer
+state selects the fold weight ahead of four 61-bit rotations and three
+carry-save levels. The weight of the first SUM word is registered in
+``slx_seq_decode``, because the path from the job's common power and the
+operand substitute flag through its mod-61 reduction missed the clock by
+35.5 ps in the whole W = 1,024 engine under the lighter mapping. No path crosses a unit of ``slx_core`` unregistered except the
 flop-driven ports and ``cmd_i``, which keep 30% of the period in the unit
 runs.
 

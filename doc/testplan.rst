@@ -987,9 +987,9 @@ key_out prove, cover        A kept result packet falls before ready only  smtbmc
                             at its deadline, later words are discarded,   k-induction     base 16
                             KEY_ABANDONED counts once, and the final
                             word goes within KEY_TIMEOUT + words + gaps
-ct valid, errors            Two cores in constant-time mode on different  abc bmc3        104          37 min        PASS
+ct valid, errors            Two cores in constant-time mode on different  abc bmc3        104          50 min        PASS
                             operands take, finish and release in the                                   (valid),
-                            same cycles, and the first result comes by                                 30 min
+                            same cycles, and the first result comes by                                 45 min
                             step 102 (W = 8)                                                           (errors)
 ==========================  ============================================  ==============  ===========  ============  =========
 

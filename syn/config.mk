@@ -128,6 +128,9 @@ SLX_HOLD_MARGIN_slx_regs = 10
 SLX_HOLD_MARGIN_slx_cpl = 15
 # slx_key ended 2.2 ps above zero at BC with 5 ps.
 SLX_HOLD_MARGIN_slx_key = 10
+# slx_seq ended 0.5 ps short of hold at BC with 5 ps, on the RTL with the
+# second copy of the substitute flag.
+SLX_HOLD_MARGIN_slx_seq = 10
 # slx_dma ended 3.4 ps short of hold at BC on a write data input with 5 ps,
 # after leaving out the six AO and OA families.
 SLX_HOLD_MARGIN_slx_dma = 10

@@ -57,8 +57,8 @@ This is release 1.0 (CONFIG[31:28] reads 1). Every feature is built, every
 numeric target of the requirements is met, and every unit lays out clean on
 the final RTL with `make pnr`. Before placement the whole engine at
 W = 1,024 meets the clock under the stock mapping with its wide adders timed
-apart, and misses it by 35.5 ps on one control path when mapped whole under
-the lighter script that the wide datapath needs.
+apart, and also when mapped whole under the lighter script that the wide
+datapath needs.
 `doc/known_issues.rst` lists what is open at the release.
 
 ## Layout
@@ -100,7 +100,7 @@ the standard classes are compiled once per run.
 | `make mutants` | The mutant table run against its tests, part of `make ci` |
 | `make mutant-proofs` | SymbiYosys miters of surviving mutants against the RTL, one check per row, part of `make ci` |
 | `make coverage` | The unit, core and top-level tests of `make test` built with coverage, then the line, branch and cover point check that `make ci` also runs |
-| `make formal` | The z3 ring step and every SymbiYosys proof at W = 8 to 16, up to 45 minutes per proof (the constant-time proof about 37), with the abort proof `order_abort` and the unbounded ordering and abort attempts of `order_pdr` (30 minutes) run only here (not part of `make ci`) |
+| `make formal` | The z3 ring step and every SymbiYosys proof at W = 8 to 16, up to 45 minutes per proof on an idle machine (the constant-time proof took 50 minutes beside other runs), with the abort proof `order_abort` and the unbounded ordering and abort attempts of `order_pdr` (30 minutes) run only here (not part of `make ci`) |
 | `make formal-ci` | The proofs that finish in minutes (shift, zero, algebra, the z3 ring step, ctl_upset, order_cpl at depth 13, order_ring at depth 16, key_out), part of `make ci` |
 | `make perf` | Target figures on the core harness and the sustained top-level load |
 | `make faults` | Single-bit upset campaign at W = 64 and 1,024 |
@@ -166,14 +166,14 @@ unless its row says otherwise.
 | Constant-time update cycles N_ct(w) | at most 1.75*w | floor(1.75*w): 14, 448, 1,792 at w = 8, 256, 1,024 | `make perf`, `make nct` |
 | Core busy, 8 contexts x 16 jobs, 150 to 300 cycles latency, stalls on every AXI channel, W = 1,024, two cores | at least 90% | 99.6% and 99.6% in steady state | `make perf` |
 | Model fast-mode mean at w = 1,024 (model figure) | at most 1.3*w | 1.102*w | `make nct` |
-| Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 100.00% (603 of 603), and 182 of 182 named points | `make faults` |
-| Same at W = 64 | at least 99% | 100.00% (283 of 283), and 176 of 176 named points | `make faults` |
+| Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 100.00% (611 of 611), and 182 of 182 named points | `make faults` |
+| Same at W = 64 | at least 99% | 100.00% (296 of 296), and 176 of 176 named points | `make faults` |
 | Iteration path at W = 1,024, `slx_red_bezout` and `slx_red` timed alone, slow corner, before placement | slack at least 0 at 1,739 ps | +995.3 ps from the select copies, +1,014.5 ps state to state (Bezout), +920.1 ps worst of `slx_red` | `make synth` |
 | `slx_ctl` control path at W = 1,024 timed alone | slack at least 0 at 1,739 ps | +373.7 ps, from the bit lengths at 30% input delay | `make synth` |
-| Worst setup slack, `slx_top` W = 128 one core (253,562 cells), slow corner, before placement | at least 0 | +168.6 ps (`job_q` of `slx_seq` to `res_sum_q` of `slx_chk`), no failing endpoint | `make synth` (the same `syn/synth.sh` step also runs first in the gate-level run of `make pnr`) |
-| Worst setup slack, `slx_core` W = 128 with the Bezout variables as black boxes (65,912 cells), slow corner, before placement | at least 0 | +112.6 ps, no failing endpoint | `make synth` |
+| Worst setup slack, `slx_top` W = 128 one core (253,539 cells), slow corner, before placement | at least 0 | +225.4 ps (`state_q` of `slx_seq` to `res_sum_q` of `slx_chk`), no failing endpoint | `make synth` (the same `syn/synth.sh` step also runs first in the gate-level run of `make pnr`) |
+| Worst setup slack, `slx_core` W = 128 with the Bezout variables as black boxes (65,459 cells), slow corner, before placement | at least 0 | +199.4 ps, no failing endpoint | `make synth` |
 | Whole engine at W = 1,024 with two cores (550,823 cells), with every carry-save adder (`slx_csa`, in `slx_red`, the Bezout variables and the 64-bit lanes of `slx_cpa`) and the Bezout variables as black boxes, stock abc script, slow corner, before placement | slack at least 0 at 1,739 ps | +7.1 ps (`aw_addr_q` of `slx_regs` to the context configuration), no failing endpoint. The boxed logic is timed by the W = 1,024 rows above and the `slx_cpa` layout | `make synth` (`synth_top_w1024_c2`) |
-| Whole engine at W = 1,024 with two cores mapped whole with its hierarchy kept (1,500,209 cells, 101,102 flops), under the lighter abc script of the wide datapath | slack at least 0 at 1,739 ps | -35.5 ps on 121 endpoints, `substitute_q` of `slx_seq` to `res_sum_q` of `slx_chk`: missed, see the known issues | `make synth` (`synth_top_w1024_c2_fast`) |
+| Whole engine at W = 1,024 with two cores mapped whole with its hierarchy kept (1,500,548 cells, 101,116 flops), under the lighter abc script of the wide datapath | slack at least 0 at 1,739 ps | +41.0 ps (`pc_q` of `slx_seq` to `res_sum_q` of `slx_chk`), no failing endpoint | `make synth` (`synth_top_w1024_c2_fast`) |
 | Layout, every unit at its `make pnr` size, one 575 MHz clock (1,739 ps) with minimum and maximum delays on every port: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | met by every unit in the table below | `make pnr` |
 | Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` (`scripts/gate.sh`) |
 | Proofs at W = 8 to 16 | proved, bounded proofs with their depth | every proof of the table below passes apart from the `ring` task of `order_pdr`, an unbounded attempt beside the bounded and k-induction ordering proofs, which is undecided. The two Bezout invariants are closed at W = 8, 12 and 16 by the chain of load, step, run, hold and ring-step proofs in the test plan, not by one proof | `make formal`, `make formal-ci` |
@@ -197,7 +197,7 @@ tap, fill and hold buffer cells):
 | `slx_ring` | W = 128 | 78,405 | +124.8 | +2.6 | +368.0 | +27.7 | 0 |
 | `slx_cpl` | W = 128 | 149,794 | +115.8 | +9.9 | +644.2 | +43.5 | 0 |
 | `slx_ctl` | W = 64 | 5,905 | +27.9 | +7.0 | +492.4 | +24.0 | 0 |
-| `slx_seq` | W = 64 | 22,079 | +212.7 | +1.0 | +431.8 | +29.8 | 0 |
+| `slx_seq` | W = 64 | 22,829 | +198.6 | +5.0 | +433.2 | +40.5 | 0 |
 | `slx_dbg` | W = 64 | 5,449 | +439.4 | +0.5 | +544.4 | +35.7 | 0 |
 | `slx_red` | W = 64 | 109,060 | +321.1 | +3.5 | +707.4 | +19.8 | 0 |
 | `slx_cpa` | W = 64 | 49,469 | +141.4 | +8.0 | +367.7 | +41.9 | 0 |
@@ -220,7 +220,7 @@ and `key_out` in `make ci`):
 | `bezout_w12` | the `bezout` tasks at W = 12 (run by bitwuzla) | abc bmc3, smtbmc | 2, complete, and unbounded | 465 s (run 64 s) | PASS |
 | `bezout_w16` | the `bezout` tasks at W = 16 (run by bitwuzla) | abc bmc3, smtbmc | 2, complete, and unbounded | 753 s (run 101 s) | PASS |
 | `termination` | a or b is zero within N_ct(8) = 14 updates, W = 8 | abc bmc3 | 20 | 1,682 s | PASS |
-| `ct` | two cores in constant-time mode on different operands take, finish and release in the same cycles, W = 8 | abc bmc3 | 104 | 2,190 s (valid), 1,780 s (errors) | PASS |
+| `ct` | two cores in constant-time mode on different operands take, finish and release in the same cycles, W = 8 | abc bmc3 | 104 | 2,991 s (valid), 2,691 s (errors), side by side beside other runs | PASS |
 | `order_cpl` | exactly-once, in-order records of `slx_cpl_reorder`, two contexts | abc bmc3 | 13 | 37 s | PASS |
 | `order_ring` | exactly-once, in-order dispatch and records of `slx_ring`, two contexts, small rings | smtbmc yices | 16 | 7 s | PASS |
 | `key_out` | a kept result packet of `slx_key` is cut only at its deadline, later words are discarded and counted once, and it ends within KEY_TIMEOUT + words + gaps | smtbmc yices, k-induction | unbounded | 23 s | PASS |
