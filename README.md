@@ -86,7 +86,7 @@ is installed. `.ci/run` installs ccache if it is missing.
 `make ci` must finish within 60 minutes on two cores. `.ci/run` on a
 clean clone of the final RTL and tests with an empty HOME, pinned to two
 cores of an 8-core machine (`taskset -c 0,1`, so `JOBS` is 2), passed 452
-checks and failed none in 37 minutes (2,191 s).
+checks and failed none in 35 minutes (2,090 s).
 `JOBS` defaults to the number of cores that `nproc` reports. Every check
 writes its elapsed seconds to `build/times.txt`. The Verilator C++ builds go
 through ccache with the cache in `build/ccache`, so the runtime library and
@@ -172,17 +172,17 @@ unless its row says otherwise.
 | `slx_ctl` control path at W = 1,024 timed alone | slack at least 0 at 1,739 ps | +373.7 ps, from the bit lengths at 30% input delay | `make synth` |
 | Worst setup slack, `slx_top` W = 128 one core (253,539 cells), slow corner, before placement | at least 0 | +225.4 ps (`state_q` of `slx_seq` to `res_sum_q` of `slx_chk`), no failing endpoint | `make synth` (the same `syn/synth.sh` step also runs first in the gate-level run of `make pnr`) |
 | Worst setup slack, `slx_core` W = 128 with the Bezout variables as black boxes (65,459 cells), slow corner, before placement | at least 0 | +199.4 ps, no failing endpoint | `make synth` |
-| Whole engine at W = 1,024 with two cores (550,823 cells), with every carry-save adder (`slx_csa`, in `slx_red`, the Bezout variables and the 64-bit lanes of `slx_cpa`) and the Bezout variables as black boxes, stock abc script, slow corner, before placement | slack at least 0 at 1,739 ps | +7.1 ps (`aw_addr_q` of `slx_regs` to the context configuration), no failing endpoint. The boxed logic is timed by the W = 1,024 rows above and the `slx_cpa` layout | `make synth` (`synth_top_w1024_c2`) |
+| Whole engine at W = 1,024 with two cores (551,072 cells), with every carry-save adder (`slx_csa`, in `slx_red`, the Bezout variables and the 64-bit lanes of `slx_cpa`) and the Bezout variables as black boxes, stock abc script, slow corner, before placement | slack at least 0 at 1,739 ps | +48.7 ps (`pc_q` of `slx_seq` to `res_sum_q` of `slx_chk`), no failing endpoint. The boxed logic is timed by the W = 1,024 rows above and the `slx_cpa` layout | `make synth` (`synth_top_w1024_c2`) |
 | Whole engine at W = 1,024 with two cores mapped whole with its hierarchy kept (1,500,548 cells, 101,116 flops), under the lighter abc script of the wide datapath | slack at least 0 at 1,739 ps | +41.0 ps (`pc_q` of `slx_seq` to `res_sum_q` of `slx_chk`), no failing endpoint | `make synth` (`synth_top_w1024_c2_fast`) |
 | Layout, every unit at its `make pnr` size, one 575 MHz clock (1,739 ps) with minimum and maximum delays on every port: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | met by every unit in the table below | `make pnr` |
 | Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` (`scripts/gate.sh`) |
 | Proofs at W = 8 to 16 | proved, bounded proofs with their depth | every proof of the table below passes apart from the `ring` task of `order_pdr`, an unbounded attempt beside the bounded and k-induction ordering proofs, which is undecided. The two Bezout invariants are closed at W = 8, 12 and 16 by the chain of load, step, run, hold and ring-step proofs in the test plan, not by one proof | `make formal`, `make formal-ci` |
 | A core's wait for a result slot behind a key manager that never takes a result word again, both result slots of every core secret, W = 64, one and two cores | within the bound of the interface specification | with KEY_TIMEOUT 1,500: one core waited at most 1,327 cycles against a bound of 3,051; two cores at most 2,825 cycles against bounds of 6,059 to 6,155 (`key_out_stuck` and `key_out_stuck_mid`) | `make ci` (`make test`, `key_out_stuck`) |
 | Abort of a context at the top level, counted from the accepted CTX_CTRL.abort write, with other contexts' jobs running, fetched ahead, halted, stalled on the key port or flooding the completion path | within C + k*L of the interface specification | 40 aborts of `abort_blocked`, `abort_key` and `abort_halted` took at most 52 cycles against bounds of 8,722 to 48,014 cycles. `abort_flood` (records of the aborting context stored while every other context floods the completion path with the W channel stalled 95% of the time) took 904 to 7,553 cycles against 26,796 to 318,536, with 41 to 212 write bursts ahead of its last record against write terms of 146 to 638. `key_out_abort` (the owning context aborted while its packet is held) took 32 cycles against 6,396 (one core) and 10,488 (two cores). Every build of the top list with two or more contexts, one seed each | `make ci` (`make test`) |
-| Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.8% of lines (1,465 of 1,482), 97.3% of branches (1,137 of 1,168) | `make ci` (`make coverage`) |
+| Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.9% of lines (1,468 of 1,485), 97.4% of branches (1,141 of 1,172) | `make ci` (`make coverage`) |
 | Covergroup bins of the unit, core and top-level testbenches and RTL cover properties | every bin hit or excluded | 512 of 512, 2 excluded with their reasons | `make ci` (`make coverage`) |
 | Mutants: one-line RTL faults drawn across the units, each caught by its test or proved equivalent, at most two waived | every row caught or proved, at most 2 waived | 63 rows: 58 caught, m01, m04, m06, m22 and m70 proved equivalent by SymbiYosys miters that `make ci` reruns, none waived | `make ci` (`make mutants`, `make mutant-proofs`) |
-| `make ci` on two cores | aim 30 minutes, at most 60 | 452 checks passed, none failed, in 37 minutes (2,191 s) on a clean clone with an empty HOME, pinned to two cores (`taskset -c 0,1`), while single-threaded proofs of other work ran on other cores | `.ci/run` |
+| `make ci` on two cores | aim 30 minutes, at most 60 | 452 checks passed, none failed, in 35 minutes (2,090 s) on a clean clone with an empty HOME, pinned to two cores (`taskset -c 0,1`), while a synthesis run and the simulations of other work ran on the other cores | `.ci/run` |
 
 The layout of each unit, with `scripts/pnr.sh UNIT` on the final RTL and
 the committed `syn/config.mk` (slacks in picoseconds, instances including
