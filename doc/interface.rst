@@ -184,11 +184,12 @@ Errors, timeout and abort
 - A request ends with KEY_ERROR when one of its words has ``error`` set, when
   ``last`` is set on a word before the final one, when the final word lacks
   ``last``, or when it times out. Only the job that owns the ID is affected.
-- A request times out in cycle ``r + KEY_TIMEOUT``, where ``r`` is the first
-  cycle with ``key_req_valid_o`` high, unless its final word has left the
-  word buffer by cycle ``r + KEY_TIMEOUT - 1``. Every word of the request
-  that has not left the buffer by that cycle, the final word included, and
-  every word taken later is then dropped and counted. A
+- A request times out in cycle ``r + KEY_TIMEOUT``, with the value that
+  KEY_TIMEOUT holds in cycle ``r - 1``, where ``r`` is the first cycle with
+  ``key_req_valid_o`` high, unless its final word has left the word buffer
+  by cycle ``r + KEY_TIMEOUT - 1``. Every word of the request that has not
+  left the buffer by cycle ``r + KEY_TIMEOUT - 1``, the final word included,
+  and every word taken later is then dropped and counted. A
   final word accepted in the last cycles before the timeout can therefore
   still end the request with KEY_ERROR.
 - An abort of the owning context ends an open request at once, and the job
@@ -382,7 +383,9 @@ Register map
 ------------
 
 All registers are 32 bits. RW registers read back what was written, RO
-writes are refused, W1C clears the bits written as 1, W1S sets them.
+writes are refused, W1C clears the bits written as 1, W1S sets them. Bits
+outside a register's fields read 0 and are ignored on write. IRQ_MASK holds
+all 32 bits, those of contexts at or above NUM_CTX included.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -413,13 +416,17 @@ Offset  Name           Access  Reset        Fields
                                             because their ID had no open request
 0x028   KEY_ABANDONED  RO      0            Result packets abandoned at their
                                             deadline
-0x030   JOBS_DONE      RO      0            Records posted
-0x034   JOBS_ERROR     RO      0            Records posted with a status other
-                                            than DONE
-0x038   FAULTS         RO      0            Records with status FAULT
-0x03C   RERUNS         RO      0            Records with the rerun flag
+0x030   JOBS_DONE      RO      0            Records whose write was answered OKAY
+0x034   JOBS_ERROR     RO      0            Records with a status other than DONE
+                                            whose write was answered OKAY
+0x038   FAULTS         RO      0            Records with status FAULT whose write
+                                            was answered OKAY
+0x03C   RERUNS         RO      0            Records with the rerun flag whose
+                                            write was answered OKAY
 0x040   CYCLES         RO      0            Free-running cycle counter
-0x044   BUSY0..3       RO      0            Busy cycles of core 0..3 (0x044+4*c)
+0x044   BUSY0..3       RO      0            Busy cycles of core 0..3 (0x044+4*c).
+                                            BUSYc of a core at or above NUM_CORES
+                                            reads 0
 ======  =============  ======  ===========  ========================================
 
 Counters wrap at 2^32. Writes to them are refused.
@@ -449,7 +456,7 @@ Offset  Name        Access  Reset  Fields
 0x20    CQ_TAIL     RO      0      [15:0] completion tail
 0x24    CTX_CTRL    RW      0      [0] enable, [1] abort (W1S, reads 1 while
                                    aborting), [2] drain, [11:8] weight
-0x28    CTX_STATUS  RO      0      [1:0] state, [2] idle, [31:16] jobs accepted
+0x28    CTX_STATUS  RO      0x4    [1:0] state, [2] idle, [31:16] jobs accepted
                                    and not completed
 ======  ==========  ======  =====  =============================================
 
@@ -467,10 +474,10 @@ Configuration rules:
   context to ACTIVE.
 - Clearing enable is refused unless the context is idle. It moves the
   context to DISABLED from any state.
-- With CTRL.lock set, any write of CTX_CTRL enable or weight to a context
-  that is not DISABLED is refused, and every debug window access is refused.
-  Doorbells, completion heads, abort and drain still work. A CTX_CTRL write
-  that sets only abort or drain is not refused.
+- With CTRL.lock set, a CTX_CTRL write that changes enable or weight of a
+  context that is not DISABLED is refused. A write that leaves both
+  unchanged is not refused. Every debug window access is refused.
+  Doorbells, completion heads, abort and drain still work.
 
 Doorbell and completion head rules:
 
@@ -733,7 +740,9 @@ A record is 16 bytes at ``CQ_BASE + 16*(slot mod Sc)``, written as one beat.
 ======  =====  ==========  ====================================================
 Bytes   Bits   Field       Meaning
 ======  =====  ==========  ====================================================
-0..7           tag         From the descriptor, zero for DESC_ERROR
+0..7           tag         From the descriptor. A descriptor whose read failed
+                           gives tag 0 and the secret flag clear, also when it
+                           ends ABORTED, and its irq flag is not used
 8..9           index       Submission ring index of the descriptor
 10             status      Status code
 11      0      rerun       The job was rerun after a checker mismatch
@@ -746,7 +755,9 @@ Bytes   Bits   Field       Meaning
 Records of one context are written in the order of their descriptors. Result
 data of different jobs may be written in any order. Every write response of a
 job's result data is received before its record is written, and the record's
-response is received before CQ_TAIL moves past it.
+response is received before CQ_TAIL moves past it. Every read of a job's
+operands has been answered before its record is written, also when the job
+ends as READ_ERROR or ABORTED.
 
 Status codes
 ------------
@@ -793,7 +804,8 @@ Width above W or below 64        BAD_WIDTH           Descriptor read only
 Unknown opcode                   BAD_OPCODE          Descriptor read only
 Misaligned, zero, short buffer   BAD_BUFFER          Descriptor read only
 Descriptor read error            DESC_ERROR          Record only, index from the ring
-Operand read error, any beat     READ_ERROR          Rest of the read drained, no result
+Operand read error, any beat     READ_ERROR          Rest of the read drained before the
+                                                     record, no result
 Result write error               WRITE_ERROR         Result area contents undefined
 Record write error               none                Context enters ERROR, error interrupt,
                                                      CQ_TAIL still moves past the slot
@@ -835,7 +847,10 @@ completion slot (fewer reserved slots not yet released through CQ_HEAD than
 the completion ring holds) and has fewer than CreditJobs jobs accepted
 without a record. A fetch reserves the completion slot of its descriptor. At
 most four descriptors are fetched and not yet dispatched or sent to the
-record path.
+record path. A descriptor read can reach AR after the fetch is decided. Up
+to four descriptor reads decided before an abort, a drain or the entry into
+ERROR can appear on AR after it, and each of these descriptors gets its
+record.
 
 Fetches are shared by weighted round-robin. The context of the last fetch
 keeps the turn for up to ``w_c`` fetches in a row while it stays eligible,
@@ -870,7 +885,9 @@ well.
 Abort and drain
 ---------------
 
-Writing CTX_CTRL.abort moves an ACTIVE or ERROR context to ABORTING.
+Writing CTX_CTRL.abort moves an ACTIVE or ERROR context to ABORTING. In any
+other state the abort bit has no effect, also in a write that enables the
+context.
 
 - No further descriptor is fetched. Every descriptor already fetched still
   gets exactly one record, in order. A job that has not yet taken a result
@@ -1117,11 +1134,13 @@ W     Z_core
 2048  66
 ====  ======
 
-A constant-time secret job includes ``Z_core`` in its fixed cycle count,
-which is therefore ``Z_core`` above that of the same job without the secret
-flag. Zeroization belongs to secret jobs only. It is not part of the 160
-cycles of pre- and post-processing allowed per job. After a reset, the
-sweep leaves the core in the same cleared state.
+From the core's take of the job to the handoff of its result, a
+constant-time secret job takes ``Z_core`` cycles more than the same job
+without the secret flag. Zeroization belongs to secret jobs only. It is not
+part of the 160 cycles of pre- and post-processing allowed per job. A fast
+job at W = 1,024 spends at most 160 cycles between its last operand beat on
+R and the first AW of its result, beyond its ``T + 2`` update cycles. After
+a reset, the sweep leaves the core in the same cleared state.
 
 Constant-time mode
 ------------------
