@@ -179,8 +179,8 @@ A constant-time job runs exactly ``N_ct(w)`` update cycles::
   N_ct(w) = w + floor(3*w/4)
 
 which is ``floor(1.75*w)`` and is formed with a shift and two adds. The
-exhaustive runs reach it exactly at several small widths (``w`` = 3 to 7
-and 9 to 11), so no smaller formula of this kind is safe. Its margin over
+exhaustive runs reach it exactly at several small widths (``w`` = 3 to 7,
+9 and 10), so no smaller formula of this kind is safe. Its margin over
 the worst case found by exhaustive runs and an adversarial search is reported
 by ``make nct`` and listed in the README. Operand-value errors do not shorten
 a constant-time job. When staging finds ZERO_OPERAND or RANGE_ERROR, the core

@@ -112,11 +112,9 @@ Weaknesses
   rerun a job for every upset of the op register or delta. Some jobs that
   would have completed correctly therefore end as FAULT or rerun.
 - The constant-time bound ``N_ct(w) = floor(1.75*w)`` is met exactly by the
-  worst case at w = 3, 4, 5, 6, 7, 9, 10 and 11, so it has no margin there.
+  worst case at w = 3 to 7, 9 and 10, so it has no margin there.
   Above w = 12 the worst case comes from a search, which gives only a lower
   bound.
-- A constant-time INV at W = 1,024 spends 152 cycles outside the reduction,
-  close to the 160-cycle budget.
 - ``make test`` runs the one-core W = 64 list from two seeds of the random
   initial state and every other build from one, and every test from seed 1
   of its own stimulus (``+SEED`` and the vector seed, which

@@ -230,7 +230,7 @@ and `key_out` in `make ci`):
 The constant-time bound study (`make nct`) runs every pair exhaustively up to
 w = 8 in its quick form and to w = 12 in full, and an annealing search at 16
 to 1,024 bits. The exhaustive worst case meets floor(1.75*w) exactly at
-w = 3, 4, 5, 6, 7, 9, 10 and 11, so the bound has no margin at small widths.
+w = 3 to 7, 9 and 10, so the bound has no margin at small widths.
 The search rows at 16 bits and above are lower bounds of the worst case, not
 proofs, and the margins they show there (for example 610 iterations at
 w = 1,024) are not evidence that the bound holds.
