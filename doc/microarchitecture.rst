@@ -947,8 +947,8 @@ The unit constraints differ from a chip boundary in five ways:
 - The unit reset has a minimum input delay of 100 ps, a clock-to-q and four
   buffers of the top-level reset tree.
 - Hold is repaired to a margin of 5 ps (10 ps in ``slx_cpa``, ``slx_ctl``,
-  ``slx_regs``, ``slx_cpl`` and ``slx_dma``), and hold repair may add
-  buffers up to 60% of the instances.
+  ``slx_regs``, ``slx_key``, ``slx_seq`` and ``slx_dma``, and 15 ps in
+  ``slx_cpl``), and hold repair may add buffers up to 60% of the instances.
 - At the clock pins of the register-file macros hold is repaired against
   80 ps of clock uncertainty instead of 50 ps. In ``slx_cpl`` the routed
   leaf net to these pins added about 25 ps of clock delay that the
