@@ -583,54 +583,75 @@ module slx_ring
     // Shadow order: every context leaves the buffer in slot order and ring order.
     logic [IndexBits-1:0] next_seq_q;
     logic [IndexBits-1:0] next_index_q;
-    logic [IndexBits-1:0] last_disp_seq_q;
-    logic                 disp_seen_q;
     logic                 pop_here;
+    logic                 disp_pop_here;
+    logic                 err_pop_here;
     logic                 disp_here;
-    logic [IndexBits-1:0] disp_step;
 
     logic [IndexBits-1:0] pop_seq;
     logic [IndexBits-1:0] pop_index;
 
-    assign pop_here = (pop_to_disp && fetched_disp_job.ctx == CtxBits'(c)) ||
-                      (pop_to_err && fetched_err_job.ctx == CtxBits'(c));
-    assign pop_seq = (pop_to_err && fetched_err_job.ctx == CtxBits'(c)) ? fetched_err_job.seq :
-                                                                          fetched_disp_job.seq;
-    assign pop_index = (pop_to_err && fetched_err_job.ctx == CtxBits'(c)) ?
-                       fetched_err_job.sq_index : fetched_disp_job.sq_index;
+    assign disp_pop_here = pop_to_disp && fetched_disp_job.ctx == CtxBits'(c);
+    assign err_pop_here = pop_to_err && fetched_err_job.ctx == CtxBits'(c);
+    assign pop_here = disp_pop_here || err_pop_here;
+    assign pop_seq = err_pop_here ? fetched_err_job.seq : fetched_disp_job.seq;
+    assign pop_index = err_pop_here ? fetched_err_job.sq_index : fetched_disp_job.sq_index;
     assign disp_here = disp_fire && disp_job_o.ctx == CtxBits'(c);
-    assign disp_step = (disp_job_o.seq - last_disp_seq_q) & cq_mask[c];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        next_seq_q <= '0;
+        next_seq_q   <= '0;
         next_index_q <= '0;
-        last_disp_seq_q <= '0;
-        disp_seen_q <= 1'b0;
       end else if (enable_rise[c]) begin
         next_seq_q   <= '0;
         next_index_q <= '0;
-        disp_seen_q  <= 1'b0;
       end else begin
         if (abort_done[c]) next_index_q <= cfg_i[c].sq_tail;
         if (pop_here) begin
           next_seq_q   <= (next_seq_q + 1'b1) & cq_mask[c];
           next_index_q <= (next_index_q + 1'b1) & sq_mask[c];
         end
+      end
+    end
+
+    // Shadow dispatch order
+    // A job goes to a core on the oldest slot of its context that was neither dispatched nor
+    // taken by the record path. Record-path entries can leave the buffer while an older job
+    // still waits in the dispatch register, so passed_q counts them until that job goes.
+    logic [IndexBits-1:0] disp_next_q;
+    logic [IndexBits-1:0] passed_q;
+    logic                 disp_wait_q;  // a job of this context waits in the dispatch register
+    logic [IndexBits-1:0] err_seq_next;
+
+    assign err_seq_next = (disp_next_q + IndexBits'(disp_wait_q) + passed_q) & cq_mask[c];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        disp_next_q <= '0;
+        passed_q    <= '0;
+        disp_wait_q <= 1'b0;
+      end else if (enable_rise[c]) begin
+        disp_next_q <= '0;
+        passed_q    <= '0;
+        disp_wait_q <= 1'b0;
+      end else begin
+        disp_wait_q <= disp_pop_here || (disp_wait_q && !disp_here);
         if (disp_here) begin
-          last_disp_seq_q <= disp_job_o.seq;
-          disp_seen_q <= 1'b1;
+          disp_next_q <= (disp_next_q + 1'b1 + passed_q + IndexBits'(err_pop_here)) & cq_mask[c];
+          passed_q <= '0;
+        end else if (err_pop_here && disp_wait_q) begin
+          passed_q <= passed_q + 1'b1;
+        end else if (err_pop_here) begin
+          disp_next_q <= (disp_next_q + 1'b1) & cq_mask[c];
         end
       end
     end
 
     `SLX_ASSERT(PopSeqOrder, pop_here |-> pop_seq == next_seq_q, clk_i, rst_ni)
     `SLX_ASSERT(PopIndexOrder, pop_here |-> pop_index == next_index_q, clk_i, rst_ni)
-    `SLX_ASSERT(DispSeqOrder,
-                disp_here && disp_seen_q |-> disp_step != '0 && SizeBits'(disp_step) <= ring_size(
-                    cfg_i[c].cq_log2
-                ),
-                clk_i, rst_ni)
+    `SLX_ASSERT(DispSeqOrder, disp_here |-> disp_wait_q && disp_job_o.seq == disp_next_q, clk_i,
+                rst_ni)
+    `SLX_ASSERT(ErrSeqOrder, err_pop_here |-> fetched_err_job.seq == err_seq_next, clk_i, rst_ni)
 `endif
   end
 

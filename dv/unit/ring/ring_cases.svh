@@ -919,3 +919,94 @@ task automatic case_weights();
   check_share(pick_log, weight, stop, 40, "weights, fetches");
   check_share(disp_log, weight, stop, 40, "weights, dispatches");
 endtask
+
+// RECORD PATH BETWEEN DISPATCHES
+// Descriptors that end on the record path take completion slots without a dispatch, so
+// two dispatches of a context can lie any number of slots apart in a small completion ring.
+task automatic case_record_path_batches();
+  setup_ctx(0, 3, 1, 1);
+  post(0, 1, KIND_VALID);
+  wait_records(0, 3000, "first job");
+  consume(0);
+  post(0, 2, KIND_OPCODE);
+  wait_records(0, 3000, "bad opcodes");
+  consume(0);
+  post(0, 2, KIND_VALID);
+  wait_records(0, 3000, "jobs after the bad opcodes");
+  consume(0);
+  check(dispatch_count[0] == 3 && record_count[0] == 5, $sformatf(
+        "%0d dispatches and %0d records, expected 3 and 5", dispatch_count[0], record_count[0]));
+endtask
+
+// Every core halted while four jobs are fetched into a ring of four slots, then aborted.
+task automatic case_record_path_abort();
+  setup_ctx(0, 3, 2, 1);
+  post(0, 1, KIND_VALID);
+  wait_records(0, 3000, "first job");
+  consume(0);
+  for (int unsigned k = 0; k < NUM_CORES; k++) halt_core(k, 1, "halt");
+  post(0, 4, KIND_VALID);
+  wait_fetches(0, 5, 2000);
+  wait_cycles(100);
+  check(dispatch_count[0] == 1 && record_count[0] == 1, "dispatch into a halted core");
+
+  aborted_ok[0] = 1;
+  write_expect(ctx_reg(0, RegCtxCtrl), 32'h0103, RESP_OKAY, "abort");
+  expect_abort_time(0, 400, "record_path_abort");
+  check(record_count[0] == 5, $sformatf("%0d records after the abort", record_count[0]));
+  after_abort(0);
+  consume(0);
+  for (int unsigned k = 0; k < NUM_CORES; k++) halt_core(k, 0, "release");
+  post(0, 2, KIND_VALID);
+  wait_records(0, 3000, "jobs after the abort");
+  check(dispatch_count[0] == 3 && record_count[0] == 7, $sformatf(
+        "%0d dispatches and %0d records, expected 3 and 7", dispatch_count[0], record_count[0]));
+endtask
+
+// One to four record-path descriptors between two jobs in a ring of two slots. Each pair
+// starts with a BAD_OPCODE descriptor, and the second one is fetched right behind it.
+task automatic case_record_path_pairs();
+  kind_e follow[4];
+  follow = '{KIND_READ_ERROR, KIND_WIDTH, KIND_BUFFER, KIND_RESERVED};
+  setup_ctx(0, 3, 1, 1);
+  post(0, 1, KIND_VALID);
+  wait_records(0, 3000, "first job");
+  consume(0);
+  for (int unsigned run = 1; run <= 4; run++) begin
+    for (int unsigned i = 0; i < run; i += 2) begin
+      if (run - i >= 2) begin
+        post(0, 1, KIND_OPCODE, 0);
+        post(0, 1, follow[(run+i)%4]);
+      end else begin
+        post(0, 1, KIND_OPCODE);
+      end
+      wait_records(0, 3000, "record path");
+      consume(0);
+    end
+    post(0, 1, KIND_VALID);
+    wait_records(0, 3000, "job after the record path");
+    consume(0);
+  end
+  check(dispatch_count[0] == 5 && record_count[0] == 15, $sformatf(
+        "%0d dispatches and %0d records, expected 5 and 15", dispatch_count[0], record_count[0]));
+endtask
+
+// A job waits in the dispatch register while the record-path descriptors behind it leave
+// the buffer. Cores take offers rarely, so the wait lasts a few cycles.
+task automatic case_record_path_passing();
+  int unsigned passed_before;
+  passed_before = passed_offers;
+  u_sink.ready_pct = 20;
+  setup_ctx(0, 3, 2, 1);
+  for (int round = 0; round < 8 && passed_offers == passed_before; round++) begin
+    for (int unsigned k = 0; k < NUM_CORES; k++) halt_core(k, 1, "halt");
+    post(0, 1, KIND_VALID, 0);
+    post(0, 3, KIND_OPCODE);
+    wait_fetches(0, 4 * (round + 1), 2000);
+    wait_cycles(60);
+    for (int unsigned k = 0; k < NUM_CORES; k++) halt_core(k, 0, "release");
+    wait_records(0, 3000, "record path beside a waiting job");
+    consume(0);
+  end
+  check(passed_offers > passed_before, "no record-path entry left while a job waited for a core");
+endtask

@@ -465,6 +465,7 @@ module tb_slx_ring
   int unsigned late_offers = 0;  // secret job offered to core 0 as its halt is written
   int unsigned late_picks = 0;  // secret job kept off core 0 by a halt being written
   int unsigned irq_meets = 0;
+  int unsigned passed_offers = 0;  // a newer record-path entry shows beside an offer
   int unsigned disp_log[$];  // context of every dispatch
   longint abort_start[NUM_CTX];
   int unsigned last_abort_cycles[NUM_CTX];
@@ -753,6 +754,11 @@ module tb_slx_ring
         if (u_ring.pop_to_disp && u_ring.fetched_disp_job.secret) late_picks++;
       end
       if (|(u_regs.irq_set & u_regs.irq_clear)) irq_meets++;
+      if (|disp_valid && err_valid && err_job.ctx == disp_job.ctx) begin
+        int unsigned ahead;
+        ahead = (err_job.seq - disp_job.seq) & cq_mask(disp_job.ctx);
+        if (ahead != 0 && ahead <= (1 << cq_log2[disp_job.ctx])) passed_offers++;
+      end
 
       // The core of an offer is picked in the cycle before it shows.
       for (int unsigned k = 0; k < NUM_CORES; k++) begin
@@ -1110,9 +1116,49 @@ module tb_slx_ring
     case_finished = 16;
   end
 
+  initial begin : run_record_path_batches
+    int unsigned errors_before;
+    wait (case_now == 17);
+    errors_before = errors;
+    start_case(8);
+    case_record_path_batches();
+    end_case("record_path_batches", errors_before);
+    case_finished = 17;
+  end
+
+  initial begin : run_record_path_abort
+    int unsigned errors_before;
+    wait (case_now == 18);
+    errors_before = errors;
+    start_case(8);
+    case_record_path_abort();
+    end_case("record_path_abort", errors_before);
+    case_finished = 18;
+  end
+
+  initial begin : run_record_path_pairs
+    int unsigned errors_before;
+    wait (case_now == 19);
+    errors_before = errors;
+    start_case(8);
+    case_record_path_pairs();
+    end_case("record_path_pairs", errors_before);
+    case_finished = 19;
+  end
+
+  initial begin : run_record_path_passing
+    int unsigned errors_before;
+    wait (case_now == 20);
+    errors_before = errors;
+    start_case(8);
+    case_record_path_passing();
+    end_case("record_path_passing", errors_before);
+    case_finished = 20;
+  end
+
   initial begin : sequencer
     $display("tb_slx_ring: W %0d, %0d cores, %0d contexts, seed %0d", W, NUM_CORES, NUM_CTX, Seed);
-    for (int unsigned i = 1; i <= 16; i++) begin
+    for (int unsigned i = 1; i <= 20; i++) begin
       case_now = i;
       wait (case_finished == i);
     end
