@@ -11,6 +11,7 @@ module tb_slx_fifo;
   logic rst_n;
   int unsigned seed;
   int unsigned cycle;
+  int unsigned resets = 0;
 
   // CLOCK AND RESET
   initial clk = 1'b0;
@@ -19,6 +20,7 @@ module tb_slx_fifo;
   task automatic apply_reset(input int unsigned cycles);
     @(negedge clk);
     rst_n = 1'b0;
+    resets++;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -29,6 +31,7 @@ module tb_slx_fifo;
     localparam int unsigned CountBits = $clog2(Depth + 1);
 
     logic push_valid;
+    logic push_offer;  // as the FIFO sees it
     logic push_ready;
     logic [Width-1:0] push_data;
     logic pop_valid;
@@ -46,7 +49,7 @@ module tb_slx_fifo;
         .clk_i(clk),
         .rst_ni(rst_n),
         .clear_i(clear),
-        .push_valid_i(push_valid),
+        .push_valid_i(push_offer),
         .push_ready_o(push_ready),
         .push_data_i(push_data),
         .pop_valid_o(pop_valid),
@@ -70,6 +73,13 @@ module tb_slx_fifo;
     int unsigned both_cycles;
     int unsigned clears;
     int unsigned reset_cycles;
+    int unsigned release_pushes;
+    logic release_push;
+
+    // A push is offered from the reset release to the first edge, when the FIFO is
+    // still inactive, and the producer then holds it like any other.
+    assign release_push = rst_n && cycles_out_of_reset == 0;
+    assign push_offer   = push_valid || release_push;
 
     initial begin
       if (!$value$plusargs("seed=%d", state)) state = 1;
@@ -85,6 +95,7 @@ module tb_slx_fifo;
       both_cycles = 0;
       clears = 0;
       reset_cycles = 0;
+      release_pushes = 0;
     end
 
     // one random stream per FIFO
@@ -118,7 +129,7 @@ module tb_slx_fifo;
         clear <= 1'b0;
       end else begin
         automatic int unsigned size = model.size();
-        automatic logic push_fire = push_valid && push_ready;
+        automatic logic push_fire = push_offer && push_ready;
         automatic logic pop_fire = pop_valid && pop_ready;
         automatic logic expect_ready = (cycles_out_of_reset > 0) && (size < Depth);
 
@@ -130,6 +141,14 @@ module tb_slx_fifo;
           fail($sformatf("pop_valid %0b, model size %0d", pop_valid, size));
         if (push_ready != expect_ready)
           fail($sformatf("push_ready %0b, expected %0b", push_ready, expect_ready));
+
+        // PUSH FROM THE RESET RELEASE
+        if (release_push) begin
+          if (push_fire) fail("push taken at the first edge after reset");
+          release_pushes++;
+        end
+        if (cycles_out_of_reset == 1 && !push_fire)
+          fail("push offered at the reset release not taken at the second edge");
 
         // MODEL UPDATE
         if (clear) begin
@@ -180,7 +199,9 @@ module tb_slx_fifo;
 
         // STIMULUS
         // The producer holds valid and data until the push is accepted.
-        if (!push_valid || push_fire) begin
+        if (release_push) begin
+          push_valid <= 1'b1;
+        end else if (!push_valid || push_fire) begin
           push_valid <= (next_random() % 100) < push_rate;
           push_data  <= Width'(next_random());
         end
@@ -221,6 +242,11 @@ module tb_slx_fifo;
     end
     if (gen_depth[0].clears == 0 || gen_depth[0].reset_cycles < 4) begin
       $display("ERROR: no clear or no reset in traffic");
+      errors++;
+    end
+    if (gen_depth[0].release_pushes != resets || gen_depth[1].release_pushes != resets ||
+        gen_depth[2].release_pushes != resets) begin
+      $display("ERROR: a reset release without a refused push");
       errors++;
     end
     $display("depth 2: %0d pushes, %0d pops, %0d full cycles, %0d blocked, %0d clears",
