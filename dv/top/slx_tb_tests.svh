@@ -43,6 +43,7 @@ class slx_tb_tests;
       "finding4": test_finding4();
       "ct_compare": test_ct_compare();
       "sustained": test_sustained();
+      "pp_budget": test_pp_budget();
       "debug_regs": test_debug_regs();
       "key_basic", "key_framing", "key_dropped", "key_timeout", "key_abort", "key_result_id", "key_reset_sweep",
       "key_slverr", "key_ct", "key_debug", "key_stale", "key_halt_race", "key_withdraw",
@@ -1295,6 +1296,7 @@ class slx_tb_tests;
   `include "slx_tb_irq_race.svh"
   `include "slx_tb_irq_timer.svh"
   `include "slx_tb_cfg.svh"
+  `include "slx_tb_pp_budget.svh"
 
 endclass
 

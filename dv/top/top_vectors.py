@@ -259,6 +259,20 @@ def set_zeroize(rng, W):
     return jobs + random_jobs(rng, W, 2 * len(jobs), ct=0, vary_width=False)
 
 
+# Fast jobs at full width, random with odd b0 and then the corners, for each opcode.
+def set_pp_budget(rng, W):
+    ones = (1 << W) - 1
+    jobs = []
+    for opcode in model.OPCODES:
+        for _ in range(20):
+            A = rng.getrandbits(W) | 1 << (W - 1)
+            B = rng.getrandbits(W) | 1 << (W - 1) | 1
+            jobs.append((opcode, 0, W, A, B))
+        odd = rng.getrandbits(W) | 1 << (W - 1) | 1
+        jobs += [(opcode, 0, W, 1, odd), (opcode, 0, W, odd, odd), (opcode, 0, W, ones, ones)]
+    return jobs
+
+
 SETS = {
     "smoke": set_smoke,
     "directed": set_directed,
@@ -271,6 +285,7 @@ SETS = {
     "key_basic": set_key_basic,
     "key_ct": set_key_ct,
     "zeroize": set_zeroize,
+    "pp_budget": set_pp_budget,
     "key_result_id": set_key_result_id,
     "key_framing": lambda rng, W: with_plain(rng, W, jobs_at(rng, W, 12)),
     "key_dropped": lambda rng, W: with_plain(rng, W, jobs_at(rng, W, 6, ct=0)),
