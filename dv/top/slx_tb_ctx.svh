@@ -141,6 +141,8 @@ class slx_tb_ctx;
     job.ctx = id;
     job.index = tail;
     job.log_start = mem.log.size();
+    mem.open_reads(job.a_addr, job.a_addr + job.operand_bytes());
+    mem.open_reads(job.b_addr, job.b_addr + job.operand_bytes());
     write_descriptor(job, tail);
     tail = (tail + 1) & (2 * sq_size() - 1);
     pending.push_back(job);
@@ -290,6 +292,8 @@ class slx_tb_ctx;
       job.record_cycle = slx_tb_cycle;
       if (mem.write_pending(job.res_addr, job.result_bytes()))
         slx_tb_error($sformatf("%s: record written before the result's write responses", job.describe()));
+      mem.close_reads(job.a_addr, job.a_addr + job.operand_bytes(), {job.describe(), ", operand A"});
+      mem.close_reads(job.b_addr, job.b_addr + job.operand_bytes(), {job.describe(), ", operand B"});
     end
     on_bus++;
   endfunction

@@ -195,6 +195,7 @@ class slx_tb_env extends slx_tb_mem_watch;
       lite.expect_read(REG_KEY_ABANDONED, key.abandoned);
     end
     if (!mem.idle()) slx_tb_error("memory transfers still open at the end");
+    slx_tb_note($sformatf("%0d operand buffers checked against the AW of their record", mem.closed_checks));
   endtask
 
 endclass

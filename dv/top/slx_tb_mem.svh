@@ -27,7 +27,15 @@ class slx_tb_mem;
     longint unsigned due;
     bit [1:0] resp;
     longint unsigned start;  // edge from which its latency counts
+    longint unsigned accepted;  // edge of the address handshake
   } burst_t;
+
+  typedef struct {
+    bit [63:0] low;
+    bit [63:0] high;  // exclusive
+    longint unsigned record;  // edge closing the first cycle of the record's AW
+    string owner;
+  } closed_t;
 
   typedef struct {
     bit [127:0] data;
@@ -61,6 +69,10 @@ class slx_tb_mem;
   int unsigned reads_open;
   int unsigned writes_open;
   int unsigned worst_latency;  // longest burst latency since reset, as the abort bound counts it
+
+  // OPERAND BUFFERS OF RECORDED JOBS
+  closed_t closed[$];
+  int unsigned closed_checks;  // records checked against their reads
 
   // IN FLIGHT
   burst_t read_q[$];
@@ -195,6 +207,45 @@ class slx_tb_mem;
     log.push_back('{slx_tb_cycle, kind, addr, beats, resp});
   endfunction
 
+  // READS BEHIND A RECORD
+  // Software takes a job's operand buffers back when it sees the record, so
+  // every read of them must be answered before the record's AW is presented,
+  // and none may be accepted after it. The testbench never places the buffers
+  // of two jobs in flight on the same bytes, and a buffer placed again for a
+  // new job is opened again when that job is submitted.
+  function void close_reads(bit [63:0] low, bit [63:0] high, string owner);
+    string late = "";
+    closed_checks++;
+    foreach (read_q[i])
+    if (late == "" && read_q[i].addr < high && low < read_q[i].addr + 16 * read_q[i].beats)
+      late = $sformatf(
+          "the read of %h accepted at %0d has not had its last R beat", read_q[i].addr, read_q[i].accepted
+      );
+    for (int i = log.size() - 1; i >= 0 && log[i].cycle >= aw_rise; i--)
+    if (log[i].kind inside {ACC_AR, ACC_R} && log[i].addr < high && low < log[i].addr + 16 * log[i].beats)
+      late = $sformatf(
+          "%s of %h at %0d is not before it", log[i].kind == ACC_AR ? "AR" : "an R beat", log[i].addr, log[i].cycle
+      );
+    if (late != "") slx_tb_error($sformatf("%s: record presented on AW at %0d, but %s", owner, aw_rise, late));
+    closed.push_back('{low, high, aw_rise, owner});
+  endfunction
+
+  function void open_reads(bit [63:0] low, bit [63:0] high);
+    for (int i = closed.size() - 1; i >= 0; i--) if (closed[i].low < high && low < closed[i].high) closed.delete(i);
+  endfunction
+
+  function void check_closed(bit [63:0] addr, int unsigned beats);
+    foreach (closed[i])
+    if (addr < closed[i].high && closed[i].low < addr + 16 * beats)
+      slx_tb_error($sformatf(
+                   "%s: AR of %h accepted at %0d, after the record presented on AW at %0d",
+                   closed[i].owner,
+                   addr,
+                   slx_tb_cycle,
+                   closed[i].record
+                   ));
+  endfunction
+
   // RESET
   function void clear();
     read_q.delete();
@@ -249,7 +300,7 @@ class slx_tb_mem;
     // write address
     if (vif.aw_valid_q && vif.aw_ready_q) begin
       check_burst("AW", vif.aw_q);
-      aw_q.push_back('{vif.aw_q.addr, vif.aw_q.len + 1, 0, RESP_OKAY, aw_rise});
+      aw_q.push_back('{vif.aw_q.addr, vif.aw_q.len + 1, 0, RESP_OKAY, aw_rise, slx_tb_cycle});
       aw_count++;
       writes_open++;
       if (writes_open > MaxOutstanding) slx_tb_error($sformatf("%0d write bursts outstanding", writes_open));
@@ -307,8 +358,10 @@ class slx_tb_mem;
     // read address
     if (vif.ar_valid_q && vif.ar_ready_q) begin
       check_burst("AR", vif.ar_q);
-      read_q.push_back('{vif.ar_q.addr, vif.ar_q.len + 1, due(vif.ar_q.addr, vif.ar_q.len + 1), RESP_OKAY, ar_rise});
+      read_q.push_back('{vif.ar_q.addr, vif.ar_q.len + 1, due(vif.ar_q.addr, vif.ar_q.len + 1), RESP_OKAY, ar_rise,
+                       slx_tb_cycle});
       reads_open++;
+      check_closed(vif.ar_q.addr, vif.ar_q.len + 1);
       if (reads_open > MaxOutstanding) slx_tb_error($sformatf("%0d read bursts outstanding", reads_open));
       note(ACC_AR, vif.ar_q.addr, vif.ar_q.len + 1, RESP_OKAY);
     end
