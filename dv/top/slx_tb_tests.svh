@@ -5,6 +5,7 @@ typedef class slx_tb_key_race_tests;
 typedef class slx_tb_slot_tests;
 typedef class slx_tb_key_out_tests;
 typedef class slx_tb_key_out_edge_tests;
+typedef class slx_tb_record_tests;
 
 class slx_tb_tests;
 
@@ -82,6 +83,10 @@ class slx_tb_tests;
       "key_out_edge", "key_out_ct": begin
         slx_tb_key_out_edge_tests edge_tests = new(env, ctl, rng.next32());
         edge_tests.run(name);
+      end
+      "read_error_drain", "abort_reads", "doorbell_disabled", "doorbell_aborting", "cq_two_bad", "halted_abort": begin
+        slx_tb_record_tests record_tests = new(env, ctl, rng.next32());
+        record_tests.run(name);
       end
       default: slx_tb_error($sformatf("unknown test %s", name));
     endcase
@@ -1304,3 +1309,4 @@ endclass
 `include "slx_tb_slot_tests.svh"
 `include "slx_tb_key_out_tests.svh"
 `include "slx_tb_key_out_edge.svh"
+`include "slx_tb_record_tests.svh"

@@ -194,6 +194,11 @@ def set_abort_flood(rng, W):
     return [(OP_XGCD, 1, W) + random_pair(rng, W)] + short_jobs(rng, W, 320)
 
 
+# Fast XGCD jobs at declared width 64, which keep their reads short and their runs brief.
+def fast_xgcd(rng, count):
+    return [(OP_XGCD, 0, 64) + random_pair(rng, 64) for _ in range(count)]
+
+
 # SECRET JOB SETS, each followed by the plain jobs the key tests run beside them
 PLAIN_JOBS = 8
 
@@ -306,6 +311,12 @@ SETS = {
     "key_out_edge": lambda rng, W: (secret_jobs(rng, W, 40) + jobs_at(rng, W, 16, ct=0, opcode=OP_INV) +
                                     [(OP_XGCD, 0, W, 0, rng.getrandbits(W) | 1) for _ in range(16)] +
                                     [(OP_XGCD, 1, W, 0, rng.getrandbits(W) | 1) for _ in range(36)]),
+    "read_error_drain": lambda rng, W: fast_xgcd(rng, 10) + random_jobs(rng, W, 4, ct=0),
+    "abort_reads": lambda rng, W: fast_xgcd(rng, 32) + random_jobs(rng, W, 4, ct=0),
+    "doorbell_disabled": lambda rng, W: random_jobs(rng, W, 6),
+    "doorbell_aborting": lambda rng, W: fast_xgcd(rng, 8) + random_jobs(rng, W, 4, ct=0),
+    "cq_two_bad": lambda rng, W: random_jobs(rng, W, 48),
+    "halted_abort": lambda rng, W: random_jobs(rng, W, 12, ct=0),
     "key_out_ct": lambda rng, W: (jobs_at(rng, W, 8, ct=1, opcode=OP_XGCD) + jobs_at(rng, W, 8, ct=1, opcode=OP_INV) +
                                   secret_jobs(rng, W, 24)),
 }
