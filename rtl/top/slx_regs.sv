@@ -109,7 +109,7 @@ module slx_regs
   logic          ctx_disabled;
   logic          ctx_ctrl_ok;
   logic          pointer_ok;
-  logic          pointer_aborting;
+  logic          pointer_error;
   logic          named_permitted;  // core named by a DBG_CTRL write
   logic          sel_permitted;
   logic          write_ok;  // accepted, answered OKAY
@@ -137,13 +137,9 @@ module slx_regs
         REG_SQ_BASE_LO: write_ok = ctx_disabled && (w_data_q[5:0] == '0);
         REG_CQ_BASE_LO: write_ok = ctx_disabled && (w_data_q[3:0] == '0);
         REG_SQ_BASE_HI, REG_CQ_BASE_HI, REG_RING_SIZE: write_ok = ctx_disabled;
-        REG_SQ_TAIL: begin
+        REG_SQ_TAIL, REG_CQ_HEAD: begin
           write_ok = pointer_ok;
-          write_bad_pointer = !pointer_ok && !pointer_aborting;
-        end
-        REG_CQ_HEAD: begin
-          write_ok = pointer_ok;
-          write_bad_pointer = !pointer_ok;
+          write_bad_pointer = pointer_error;
         end
         REG_CTX_CTRL: write_ok = ctx_ctrl_ok;
         REG_DBG_CTRL, REG_DBG_SELECT: write_ok = 1'b1;
@@ -278,25 +274,25 @@ module slx_regs
   slx_regs_ctx #(
       .NUM_CTX(NUM_CTX)
   ) u_ctx (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .wr_i              (wr),
-      .data_i            (w_data_q),
-      .lock_i            (lock_q),
-      .check_i           (write_held && !late_first_q),
-      .write_i           (write_global),
-      .refuse_i          (write_fire && write_bad_pointer),
-      .disabled_o        (ctx_disabled),
-      .ctrl_ok_o         (ctx_ctrl_ok),
-      .pointer_ok_o      (pointer_ok),
-      .pointer_aborting_o(pointer_aborting),
-      .read_index_i      (rd.index),
-      .read_cfg_o        (rd_cfg),
-      .read_status_o     (rd_status),
-      .cfg_o             (cfg_o),
-      .status_i          (status_i),
-      .abort_o           (abort_o),
-      .bad_pointer_o     (bad_pointer)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .wr_i           (wr),
+      .data_i         (w_data_q),
+      .lock_i         (lock_q),
+      .check_i        (write_held && !late_first_q),
+      .write_i        (write_global),
+      .refuse_i       (write_fire && write_bad_pointer),
+      .disabled_o     (ctx_disabled),
+      .ctrl_ok_o      (ctx_ctrl_ok),
+      .pointer_ok_o   (pointer_ok),
+      .pointer_error_o(pointer_error),
+      .read_index_i   (rd.index),
+      .read_cfg_o     (rd_cfg),
+      .read_status_o  (rd_status),
+      .cfg_o          (cfg_o),
+      .status_i       (status_i),
+      .abort_o        (abort_o),
+      .bad_pointer_o  (bad_pointer)
   );
 
   assign bad_pointer_o = bad_pointer;

@@ -20,7 +20,7 @@ module slx_regs_ctx
     output logic disabled_o,  // addressed context is disabled
     output logic ctrl_ok_o,
     output logic pointer_ok_o,
-    output logic pointer_aborting_o,
+    output logic pointer_error_o,  // refused pointer write sets the error bit
 
     input  logic            [CtxBits-1:0] read_index_i,
     output slx_ctx_cfg_t                  read_cfg_o,
@@ -43,7 +43,7 @@ module slx_regs_ctx
     return (32'(log2) >= RingLog2Min) && (32'(log2) <= RingLog2Max);
   endfunction
 
-  slx_ctx_cfg_t                     cfg_q              [NUM_CTX];
+  slx_ctx_cfg_t                     cfg_q            [NUM_CTX];
   logic            [   NUM_CTX-1:0] abort_q;
   logic            [   NUM_CTX-1:0] bad_pointer_q;
 
@@ -58,8 +58,10 @@ module slx_regs_ctx
   logic            [ IndexBits-1:0] fill_old;
   logic            [ IndexBits-1:0] used_new;
   logic            [ IndexBits-1:0] used_old;
-  logic                             doorbell_ok;
-  logic                             cq_head_ok;
+  logic                             doorbell_form_ok;
+  logic                             cq_head_form_ok;
+  logic                             pointer_form_ok;
+  logic                             pointer_state_ok;
   logic                             ctx_ctrl_ok;
   logic                             ctx_disabled;
   logic                             sizes_valid;
@@ -67,7 +69,7 @@ module slx_regs_ctx
   logic                             new_abort;
   logic            [           3:0] new_weight;
   logic                             pointer_ok_q;
-  logic                             pointer_aborting_q;
+  logic                             pointer_error_q;
 
   assign wr_value = data_i[IndexBits-1:0];
   assign new_enable = data_i[0];
@@ -85,14 +87,13 @@ module slx_regs_ctx
   // Doorbell: the new fill level may not shrink and may not exceed the ring size.
   assign fill_new = (wr_value - wr_status.sq_head) & wr_sq_mask;
   assign fill_old = (wr_cfg.sq_tail - wr_status.sq_head) & wr_sq_mask;
-  assign doorbell_ok = (wr_status.state == CTX_ACTIVE) && ((wr_value & ~wr_sq_mask) == '0) &&
-                       (fill_new >= fill_old) &&
-                       (RingSizeBits'(fill_new) <= (RingSizeBits'(1) << wr_cfg.sq_log2));
+  assign doorbell_form_ok = ((wr_value & ~wr_sq_mask) == '0) && (fill_new >= fill_old) &&
+                            (RingSizeBits'(fill_new) <= (RingSizeBits'(1) << wr_cfg.sq_log2));
 
   // Completion head: it may only move towards the tail.
   assign used_new = (wr_status.cq_tail - wr_value) & wr_cq_mask;
   assign used_old = (wr_status.cq_tail - wr_cfg.cq_head) & wr_cq_mask;
-  assign cq_head_ok = ((wr_value & ~wr_cq_mask) == '0) && (used_new <= used_old);
+  assign cq_head_form_ok = ((wr_value & ~wr_cq_mask) == '0) && (used_new <= used_old);
 
   assign sizes_valid = size_valid(wr_cfg.sq_log2) && size_valid(wr_cfg.cq_log2);
 
@@ -108,18 +109,24 @@ module slx_regs_ctx
     if (!new_enable && wr_cfg.enable && !wr_status.idle) ctx_ctrl_ok = 1'b0;
   end
 
+  // The form and the state are checked apart, because a well-formed write that is
+  // refused only because its context is aborting sets no error bit.
+  assign pointer_form_ok = (wr_i.target == REG_SQ_TAIL) ? doorbell_form_ok : cq_head_form_ok;
+  assign pointer_state_ok = (wr_i.target == REG_SQ_TAIL) ? wr_status.state == CTX_ACTIVE :
+                                                          !ctx_disabled;
+
   // registered pointer check
   always_ff @(posedge clk_i) begin
     if (check_i) begin
-      pointer_ok_q <= (wr_i.target == REG_SQ_TAIL) ? doorbell_ok : cq_head_ok;
-      pointer_aborting_q <= wr_status.state == CTX_ABORTING;
+      pointer_ok_q <= pointer_form_ok && pointer_state_ok;
+      pointer_error_q <= !pointer_form_ok || !(pointer_state_ok || wr_status.state == CTX_ABORTING);
     end
   end
 
   assign disabled_o = ctx_disabled;
   assign ctrl_ok_o = ctx_ctrl_ok;
   assign pointer_ok_o = pointer_ok_q;
-  assign pointer_aborting_o = pointer_aborting_q;
+  assign pointer_error_o = pointer_error_q;
 
   // CONTEXT REGISTERS
   for (genvar c = 0; c < NUM_CTX; c++) begin : gen_ctx
@@ -188,5 +195,6 @@ module slx_regs_ctx
   `SLX_ASSERT(PulsesFollowWrite, (|(abort_q | bad_pointer_q)) |-> $past(write_i || refuse_i),
               clk_i, rst_ni)
   `SLX_ASSERT(OneWriteKind, !(write_i && refuse_i), clk_i, rst_ni)
+  `SLX_ASSERT(ErrorOnlyRefused, check_i |=> !(pointer_ok_q && pointer_error_q), clk_i, rst_ni)
 
 endmodule
