@@ -2,10 +2,15 @@
 # Usage: gate.sh
 set -euo pipefail
 : "${FLOW_HOME:?FLOW_HOME must point to OpenROAD-flow-scripts}"
-netlist=build/synth/slx_top_W128_NUM_CORES1/netlist.v
-[[ -s $netlist ]] || syn/synth.sh slx_top rtl/top.f W=128 NUM_CORES=1 || [[ -s $netlist ]]
+netlist=build/gate/synth/netlist.v
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+
+# Every run synthesizes the RTL under test into a folder of its own, apart
+# from make synth. A netlist that misses timing still runs, because make
+# synth judges the timing.
+rm -rf build/gate
 mkdir -p build/gate
+SYNTH_OUT=build/gate/synth syn/synth.sh slx_top rtl/top.f W=128 NUM_CORES=1 || [[ -s $netlist ]]
 
 # The non-reset flop comes from dv/gate instead of the stock library.
 awk '/^module DFFHQx4_ASAP7_75t_R /{skip=1} !skip{print} /^endmodule/{skip=0}' \

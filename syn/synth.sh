@@ -79,7 +79,7 @@ if [[ ${SYNTH_ABC:-speed} == fast ]]; then
   abc_script=syn/abc_fast.script
   name+=_fast
 fi
-out=build/synth/$name
+out=${SYNTH_OUT:-build/synth/$name}
 platform=$FLOW_HOME/platforms/asap7
 export YOSYS_MAX_THREADS=${YOSYS_MAX_THREADS:-4}
 mkdir -p "$out" build/synth/lib
