@@ -39,7 +39,7 @@ TOP_CONFIGS := top_w64_c1_x8:-GW=64:-GNUM_CORES=1:-GNUM_CTX=8 \
 CORE_CONFIGS := core_w8:-GW=8 core_w16:-GW=16 core_w64:-GW=64 core_w1024:-GW=1024
 
 .PHONY: all ci lint test elab formal formal-ci formal-quick mutants nct perf faults synth pnr clean summary \
-	test-model test-unit test-core test-top results-clear coverage mutant-proofs \
+	test-model test-unit test-core test-top test-targets results-clear coverage mutant-proofs \
 	test-coverage coverage-check ci-side
 
 all: ci
@@ -49,7 +49,7 @@ all: ci
 # because the proofs have wall-clock timeouts.
 ci: results-clear
 	@$(MAKE) --no-print-directory ci-side >$(BUILD)/ci_side.log 2>&1 & side=$$!; \
-	  $(MAKE) --no-print-directory lint test-coverage coverage-check; status=$$?; \
+	  $(MAKE) --no-print-directory lint test-coverage coverage-check test-targets; status=$$?; \
 	  wait $$side || status=1; cat $(BUILD)/ci_side.log; exit $$status
 	@$(MAKE) --no-print-directory mutants summary
 
@@ -86,7 +86,7 @@ elab:
 	@$(RUN) elab_core_w8 scripts/elab.sh slx_core rtl/common.f,rtl/core.f W=8
 
 # TESTS
-test: test-model test-unit test-core test-top
+test: test-model test-unit test-core test-top test-targets
 
 test-model:
 	@$(RUN) model_unit bash -c 'cd dv/model && $(PYTHON) -m unittest -q test_model'
@@ -126,6 +126,13 @@ test-core:
 test-top:
 	@JOBS=$(JOBS) scripts/top_tests.sh
 	@JOBS=$(JOBS) TOP_SEED=2 scripts/top_tests.sh c1_w64
+
+# The fast-mode set and the sustained load of make perf, and the W = 64 upset
+# campaign of make faults, each built in a folder of its own.
+test-targets:
+	@JOBS=$(JOBS) $(RUN) perf_fast_w1024 scripts/perf.sh --dir $(BUILD)/test_perf fast
+	@JOBS=$(JOBS) $(RUN) perf_load_w1024_c2 scripts/perf.sh --dir $(BUILD)/test_perf load
+	@JOBS=$(JOBS) $(RUN) faults_w64 scripts/faults.sh --dir $(BUILD)/test_faults 64
 
 # PROOFS AND MUTANTS
 FORMAL_PROOFS := shift zero algebra bezout bezout_w12 bezout_w16 termination ctl_upset ct order_cpl order_ring order_abort order_pdr key_out
@@ -174,7 +181,7 @@ perf:
 	@scripts/perf.sh
 
 faults:
-	@scripts/faults.sh 64 && scripts/faults.sh 1024
+	@status=0; for width in 64 1024; do scripts/faults.sh $$width || status=1; done; exit $$status
 
 # slx_core at W = 1,024 did not finish flattened technology mapping in an
 # hour, so its iteration and control paths are timed unit by unit. The whole

@@ -107,7 +107,7 @@ Reset in traffic and access right after            reset_traffic     two rounds,
 Swap of an even b0 undone (review finding 2)       finding2          XGCD(3,4), XGCD(3,8), INV(3 mod 8), random even b0
 Shared storage does not stall others (finding 4)   finding4          long constant-time job and 12 invalid descriptors
 Constant-time cycles and AXI sequence              ct_compare        zero, not invertible, bits above w, power of two
-Sustained load, core occupancy (``make perf``)     sustained         8 contexts x 16 jobs, W = 1,024, two cores
+Sustained load, core occupancy                     sustained         8 contexts x 16 jobs, W = 1,024, two cores
 Debug window permission and halt bit               debug_regs        strap set, halt bit read back, refused under lock
 Secret jobs, operands and records (finding 3)      key_basic         XGCD and INV, both modes, zero, both even, above w,
                                                                      gcd(k, n) = 3, ignored buffer fields, bad secret opcode
@@ -818,6 +818,30 @@ aborts, as ``slx_stage`` does.
   4 during the sweep. Up to the last fetch of the first context to run out,
   every window of 40 fetches, and of 40 dispatches, must give each context
   ``n_c`` with ``|n_c - 40*w_c/10| < w_c``.
+
+Target checks
+-------------
+
+``make test`` runs three sets of ``make perf`` and ``make faults`` as
+separate checks, each built in its own folder under ``build/``. A check
+fails when a figure misses its target in the requirements or cannot be
+measured, for example when a run ends early or measures fewer jobs or points
+than its set holds.
+
+==================  =========================================  ==============================
+Check               Set                                        Figures
+==================  =========================================  ==============================
+perf_fast_w1024     1,000 seeded pairs with odd b0, XGCD and   mean iterations, pre- plus
+                    INV, fast mode, core harness, W = 1,024    post-processing cycles per job
+perf_load_w1024_c2  ``sustained``, W = 1,024, two cores        busy share of each core in the
+                                                               dispatch window
+faults_w64          1,000 uniform and 225 named upset points,  reported share of the
+                    W = 64, seed 1                             result-changing uniform upsets
+==================  =========================================  ==============================
+
+The dispatch window of ``sustained`` runs from the first operand read to the
+first operand read of the last job. It leaves out the descriptor fetches
+before the first job and the drain after the last.
 
 Coverage
 --------

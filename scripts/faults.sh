@@ -1,13 +1,18 @@
 #!/usr/bin/env bash
-# Usage: faults.sh [W] [UNIFORM_POINTS] [POINTS_PER_NAMED_REGISTER] [SEED]
-# Exits nonzero only when the campaign cannot run; a missed target prints MISSED.
+# Usage: faults.sh [--dir FOLDER] [W] [UNIFORM_POINTS] [POINTS_PER_NAMED_REGISTER] [SEED]
+# A missed target or a campaign that cannot run fails.
 set -euo pipefail
+root=build/faults
+if [ "${1:-}" = --dir ]; then
+  root=$2
+  shift 2
+fi
 width=${1:-64}
 count=${2:-1000}
 named=${3:-25}
 seed=${4:-1}
 jobs=${JOBS:-$(nproc)}
-dir=build/faults/W$width
+dir=$root/W$width
 points=$dir/seed$seed
 
 # Assertions are left out because an upset would trip them, and the campaign

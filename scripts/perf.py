@@ -28,6 +28,7 @@ CT_SEEDED = {256: 256, 1024: 96}  # pairs per opcode at each seeded width
 CT_REFERENCE = 4  # fast pairs per opcode and shard, to separate the update cycles
 LOAD_CONTEXTS = 8
 LOAD_JOBS = 16
+LOAD_CORES = 2
 LOAD_BUSY = 0.90
 
 PERF_LINE = re.compile(r"SLX_PERF op (\d+) ct (\d+) w (\d+) op_status (\w+) status (\w+) rerun (\d+) "
@@ -138,7 +139,13 @@ class Runs:
                 self.problems.append(f"{name}: a job was rerun, so its cycles are not a clean figure")
 
 
-def verdict(met):
+# Every missed target fails the summary, as does a figure that cannot be measured.
+MISSES = []
+
+
+def verdict(met, figure):
+    if not met:
+        MISSES.append(figure)
     return "met" if met else "MISSED"
 
 
@@ -150,16 +157,19 @@ def summary_fast(folder):
         if len(jobs) != FAST_PAIRS:
             runs.problems.append(f"fast {NAMES[opcode]}: {len(jobs)} jobs measured, {FAST_PAIRS} wanted")
             continue
+        name = NAMES[opcode]
         iterations = sum(job["iterations"] for job in jobs) / len(jobs)
         processing = [job["cycles"] - job["iterations"] for job in jobs]
         mean_processing = sum(processing) / len(processing)
-        print(f"fast {NAMES[opcode]:4} W={FAST_WIDTH} {len(jobs)} pairs: mean iterations {iterations:.1f} = "
+        bound = FAST_ITERATIONS_PER_BIT * FAST_WIDTH
+        iterations_met = verdict(iterations <= bound, f"fast {name} mean iterations")
+        processing_met = verdict(max(processing) <= PROCESSING_CYCLES, f"fast {name} pre+post cycles")
+        print(f"fast {name:4} W={FAST_WIDTH} {len(jobs)} pairs: mean iterations {iterations:.1f} = "
               f"{iterations / FAST_WIDTH:.3f}*W (max {max(job['iterations'] for job in jobs)}), "
-              f"target <= {FAST_ITERATIONS_PER_BIT}*W: "
-              f"{verdict(iterations <= FAST_ITERATIONS_PER_BIT * FAST_WIDTH)}")
-        print(f"fast {NAMES[opcode]:4} W={FAST_WIDTH} pre+post cycles per job (take to res_done minus T): "
+              f"target <= {FAST_ITERATIONS_PER_BIT}*W: {iterations_met}")
+        print(f"fast {name:4} W={FAST_WIDTH} pre+post cycles per job (take to res_done minus T): "
               f"mean {mean_processing:.1f}, min {min(processing)}, max {max(processing)}, "
-              f"target <= {PROCESSING_CYCLES} per job: {verdict(max(processing) <= PROCESSING_CYCLES)}")
+              f"target <= {PROCESSING_CYCLES} per job: {processing_met}")
     return runs.problems
 
 
@@ -179,8 +189,9 @@ def summary_ct(folder):
                 continue
             counts = sorted({job["cycles"] for job in ct})
             errors = sum(1 for job in ct if job["op_status"] != DONE)
+            identical = verdict(len(counts) == 1, f"ct {NAMES[opcode]} w={width} cycle count")
             print(f"ct {NAMES[opcode]:4} w={width:<4} {len(ct)} jobs ({errors} operand errors): "
-                  f"take-to-res_done cycles seen {counts}, identical: {verdict(len(counts) == 1)}")
+                  f"take-to-res_done cycles seen {counts}, identical: {identical}")
 
             # A fast job spends T + ZERO_LAG update cycles between its last operand
             # word and its first result word, so the rest of that span is fixed work.
@@ -192,9 +203,10 @@ def summary_ct(folder):
                                 f"reference jobs show fixed work of {fixed} cycles")
                 continue
             updates = max(windows) - fixed[0]
+            bound_met = verdict(updates <= bound, f"ct {NAMES[opcode]} w={width} update cycles")
             print(f"ct {NAMES[opcode]:4} w={width:<4} update cycles {updates} (last word to first result "
                   f"word {windows}, less {fixed[0]} fixed cycles from {len(fast)} fast jobs), "
-                  f"target <= 1.75*w = {bound:g}: {verdict(updates <= bound)}")
+                  f"target <= 1.75*w = {bound:g}: {bound_met}")
     return problems
 
 
@@ -210,18 +222,24 @@ def summary_load(folder):
     elif result.group(1) != "PASS":
         problems.append(f"sustained: {result.group(1)}")
     cores = LOAD_LINE.findall(text)
-    if not cores:
-        problems.append("sustained: no busy figures in the log")
-    window = re.search(r"dispatch window (\d+)\.\.(\d+)", text)
-    if window:
-        print(f"load W=1024 2 cores, {LOAD_CONTEXTS} contexts x {LOAD_JOBS} fast jobs, memory latency 150..300, "
-              f"20% stalls on every channel; window: first operand read to the last job's first operand read "
-              f"(cycles {window.group(1)}..{window.group(2)})")
+    if len(cores) != LOAD_CORES:
+        problems.append(f"sustained: busy figures of {len(cores)} cores in the log, {LOAD_CORES} wanted")
+    wanted = LOAD_CONTEXTS * LOAD_JOBS
+    window = re.search(r"sustained: (\d+) jobs, dispatch window (\d+)\.\.(\d+)", text)
+    if window is None:
+        problems.append("sustained: no dispatch window in the log")
+    elif int(window.group(1)) != wanted:
+        problems.append(f"sustained: {window.group(1)} jobs run, {wanted} wanted")
+    else:
+        print(f"load W=1024 {LOAD_CORES} cores, {LOAD_CONTEXTS} contexts x {LOAD_JOBS} fast jobs, "
+              f"memory latency 150..300, 20% stalls on every channel; window: first operand read to the last "
+              f"job's first operand read (cycles {window.group(2)}..{window.group(3)})")
     for core, busy, span, run_busy, run in cores:
         fraction = int(busy) / int(span) if int(span) else 0.0
+        busy_met = verdict(fraction >= LOAD_BUSY, f"load core {core} busy share")
         print(f"load core {core}: busy {busy} of {span} window cycles = {100 * fraction:.1f}% "
               f"(whole run {100 * int(run_busy) / max(int(run), 1):.1f}%), target >= {100 * LOAD_BUSY:.0f}%: "
-              f"{verdict(fraction >= LOAD_BUSY)}")
+              f"{busy_met}")
     return problems
 
 
@@ -249,7 +267,9 @@ def main():
     problems = {"fast": summary_fast, "ct": summary_ct, "load": summary_load}[arguments.part](arguments.folder)
     for problem in problems:
         print(f"NOT MEASURED: {problem}")
-    return 1 if problems else 0
+    for figure in MISSES:
+        print(f"MISSED: {figure}")
+    return 1 if problems or MISSES else 0
 
 
 if __name__ == "__main__":

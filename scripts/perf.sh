@@ -1,21 +1,28 @@
 #!/usr/bin/env bash
 # Measures the performance targets and prints each figure beside its target.
-# Usage: perf.sh [fast] [ct] [load]   (all three when none is given)
-# A missed target prints MISSED. A figure that cannot be measured fails the run.
+# Usage: perf.sh [--dir FOLDER] [fast] [ct] [load]   (all three when none is given)
+# A missed target or a figure that cannot be measured fails the run.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 out=build/perf
+if [ "${1:-}" = --dir ]; then
+  out=$2
+  shift 2
+fi
 shards=${JOBS:-$(nproc)}
 status=0
 mkdir -p "$out"
 export TMPDIR=${TMPDIR:-/tmp}
 
-# Only the per-cycle code is compiled with -O2, because the constructors of the
-# wide datapath take gcc many minutes when optimized.
+# The per-cycle code is compiled with -O1 and the rest without optimization,
+# which halves the W = 1,024 builds against -O2 and slows the runs by less
+# than a tenth.
+cflags="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
 build_core() {
   local w=$1
   verilator --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -O2 \
-    -MAKEFLAGS OPT_FAST=-O2 -f rtl/common.f -f rtl/core.f dv/core/tb_slx_core.sv dv/perf/slx_core_probe.sv \
+    -MAKEFLAGS "$cflags" -f rtl/common.f -f rtl/core.f dv/core/tb_slx_core.sv dv/perf/slx_core_probe.sv \
     --top-module tb_slx_core -GW="$w" -Mdir "$out/core_w$w" -o sim -j "$shards" \
     >"$out/build_core_w$w.log" 2>&1 && return 0
   echo "NOT MEASURED: core harness W=$w does not build (log: $out/build_core_w$w.log)"
@@ -68,8 +75,8 @@ part_load() {
   echo "== sustained load, top level W=1024 with two cores"
   rm -f "$out"/sustained.*
   if ! verilator --binary --timing --assert -x-assign unique -x-initial unique -Wno-WIDTH -Wno-MULTIDRIVEN -O2 \
-    -MAKEFLAGS OPT_FAST=-O2 --top-module tb_slx_top -GW=1024 -GNUM_CORES=2 -Mdir "$dir" -f rtl/top.f \
-    -f dv/top/tb.f -o sim -j "$shards" >"$out/build_top_w1024_c2.log" 2>&1; then
+    -MAKEFLAGS "$cflags" --output-split-cfuncs 2000 --top-module tb_slx_top -GW=1024 -GNUM_CORES=2 \
+    -Mdir "$dir" -f rtl/top.f -f dv/top/tb.f -o sim -j "$shards" >"$out/build_top_w1024_c2.log" 2>&1; then
     echo "NOT MEASURED: top level W=1024 does not build (log: $out/build_top_w1024_c2.log)"
     return 1
   fi

@@ -279,14 +279,17 @@ def report(arguments):
 
     # verdict
     uniform_changed, uniform_share = figure(sets["uniform"])
+    met = uniform_changed > 0 and uniform_share >= TARGET
+    if uniform_changed == 0:
+        problems.append("no uniform point changed a result")
     print()
     words = (f"faults W={arguments.width}: {100 * uniform_share:.2f}% of {uniform_changed} "
              f"result-changing upsets reported over {arguments.count} uniform points, "
              f"target {100 * TARGET:.0f}%")
-    print(("MET " if uniform_share >= TARGET else "MISSED ") + words)
+    print(("MET " if met else "MISSED " if uniform_changed else "NOT MEASURED ") + words)
     for problem in problems:
         print(f"error: {problem}")
-    return 1 if problems else 0
+    return 0 if met and not problems else 1
 
 
 def main():

@@ -74,14 +74,15 @@ datapath needs.
 ## Running
 
 The test command is `make ci`. It runs `lint`, the unit, core and
-top-level tests of `make test` with coverage on, and the coverage check. The
-model tests, `elab`, the quick proofs of `make formal-ci` and
-`mutant-proofs` are single-threaded, so they run in a second lane beside
-the simulations. `mutants` follows, and the run ends with a line of
-passed and failed checks. A failing check that `doc/known_issues.rst` names
-is reported there and does not fail the run. It needs Verilator 5, slang,
-Yosys with read_slang, Python 3.11 and GNU make, and it uses ccache where it
-is installed. `.ci/run` installs ccache if it is missing.
+top-level tests of `make test` with coverage on, the coverage check and the
+target checks of `make test`. The model tests, `elab`, the quick proofs of
+`make formal-ci` and `mutant-proofs` are single-threaded, so they run in a
+second lane beside the simulations. `mutants` follows, and the run ends with
+a line of passed and failed checks. A failing check that
+`doc/known_issues.rst` names is reported there and does not fail the run. It
+needs Verilator 5, slang, Yosys with read_slang, Python 3.11 and GNU make,
+and it uses ccache where it is installed. `.ci/run` installs ccache if it is
+missing.
 
 `make ci` must finish within 60 minutes on two cores. `.ci/run` on a
 clean clone of the final RTL and tests with an empty HOME, pinned to two
@@ -95,18 +96,28 @@ the standard classes are compiled once per run.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator -Wall and slang on each shipped configuration |
-| `make test` | Model tests, unit testbenches, core vectors, top-level tests on every build of `dv/top/configs.list` |
+| `make test` | Model tests, unit testbenches, core vectors, top-level tests on every build of `dv/top/configs.list`, and the target checks below |
 | `make elab` | Yosys elaboration, fails on a latch, loop, undriven or multiply driven net |
 | `make mutants` | The mutant table run against its tests, part of `make ci` |
 | `make mutant-proofs` | SymbiYosys miters of surviving mutants against the RTL, one check per row, part of `make ci` |
 | `make coverage` | The unit, core and top-level tests of `make test` built with coverage, then the line, branch and cover point check that `make ci` also runs |
 | `make formal` | The z3 ring step and every SymbiYosys proof at W = 8 to 16, up to 45 minutes per proof on an idle machine (the constant-time proof took 50 minutes beside other runs), with the abort proof `order_abort` and the unbounded ordering and abort attempts of `order_pdr` (30 minutes) run only here (not part of `make ci`) |
 | `make formal-ci` | The proofs that finish in minutes (shift, zero, algebra, the z3 ring step, ctl_upset, order_cpl at depth 13, order_ring at depth 16, key_out), part of `make ci` |
-| `make perf` | Target figures on the core harness and the sustained top-level load |
-| `make faults` | Single-bit upset campaign at W = 64 and 1,024 |
+| `make perf` | Target figures on the core harness and the sustained top-level load, failing on a missed target |
+| `make faults` | Single-bit upset campaign at W = 64 and 1,024, failing on a missed target |
 | `make nct` | Constant-time bound study (exhaustive and adversarial) |
 | `make synth` | Yosys synthesis and OpenSTA timing on ASAP7 at the slow corner |
 | `make pnr` | The OpenROAD flow unit by unit at W = 128 with one core, then the gate-level run of `slx_top` in Icarus |
+
+Three target checks of `make test` run sets of `make perf` and
+`make faults`, each built in a folder of its own. A check fails when its
+figure misses the target or cannot be measured.
+
+| Check | What it runs |
+|---|---|
+| `perf_fast_w1024` | The fast-mode set of `make perf` (mean iterations, pre- plus post-processing cycles) |
+| `perf_load_w1024_c2` | The sustained top-level load of `make perf` (core busy share) |
+| `faults_w64` | The W = 64 upset campaign of `make faults` |
 
 A mutant that no test kills passes only on an equivalence proof or a waiver.
 We prove these rows with SymbiYosys miters of the unit against its mutated
@@ -155,8 +166,8 @@ unless its row says otherwise.
 
 | Figure | Target | Measured | Target run |
 |---|---|---|---|
-| Fast-mode mean iterations, 1,000 seeded pairs with odd b0, W = 1,024 | at most 1.3*W | 1.102*W (max 1.141*W) | `make perf` |
-| Pre- plus post-processing cycles per job, W = 1,024 fast, XGCD and INV | at most 160 | 131 worst, 119 (XGCD) and 121 (INV) mean | `make perf` |
+| Fast-mode mean iterations, 1,000 seeded pairs with odd b0, W = 1,024 | at most 1.3*W | 1.102*W (max 1.141*W) | `make ci` (`make test`, `perf_fast_w1024`), `make perf` |
+| Pre- plus post-processing cycles per job, W = 1,024 fast, XGCD and INV | at most 160 | 131 worst, 119 (XGCD) and 121 (INV) mean | `make ci` (`make test`, `perf_fast_w1024`), `make perf` |
 | Results of all 65,536 pairs at W = 8, XGCD and INV, fast and constant-time, against the model bit-exactly (coefficients, inverse, iteration count) and `math.gcd`, `pow` and the identity in exact integers | every job passes | 262,144 jobs in the fast shards and 262,144 in the constant-time shards, 0 failed | `make ci` (`make test`, `core_exhaustive_W8_*`) |
 | Corner sets at the core: a common power of two up to 2^(W-1), a0 = b0, a0 = 1, all-ones at full width, W = 8 to 1,024 | every job passes | 54 runs of the `corners_W*` sets (fast, constant-time, abort, reset, upset and secret variants) passed | `make ci` (`make test`, `core_corners_*`) |
 | SLVERR on the last operand beat of one context while another context's secret job runs, and an abort with one job in a core and one staged | defined status, other contexts exact | `key_slverr` passes at W = 64 and 256 with one and two cores, and `abort` on every build of the list, W = 64 to 2,048 | `make ci` (`make test`) |
@@ -164,10 +175,10 @@ unless its row says otherwise.
 | Constant-time cycle count, all 65,536 pairs at W = 8, XGCD and INV | identical | 78 and 82 cycles, one value each | `make perf` |
 | Constant-time cycle count, seeded sets at w = 256 and 1,024 | identical | one value per opcode and width | `make perf` |
 | Constant-time update cycles N_ct(w) | at most 1.75*w | floor(1.75*w): 14, 448, 1,792 at w = 8, 256, 1,024 | `make perf`, `make nct` |
-| Core busy, 8 contexts x 16 jobs, 150 to 300 cycles latency, stalls on every AXI channel, W = 1,024, two cores | at least 90% | 99.6% and 99.6% in steady state | `make perf` |
+| Core busy, 8 contexts x 16 jobs, 150 to 300 cycles latency, stalls on every AXI channel, W = 1,024, two cores | at least 90% | 99.6% and 99.6% in steady state | `make ci` (`make test`, `perf_load_w1024_c2`), `make perf` |
 | Model fast-mode mean at w = 1,024 (model figure) | at most 1.3*w | 1.102*w | `make nct` |
 | Reported share of result-changing single-bit upsets, 1,000 uniform points, W = 1,024, seed 1 | at least 99% | 100.00% (611 of 611), and 182 of 182 named points | `make faults` |
-| Same at W = 64 | at least 99% | 100.00% (296 of 296), and 176 of 176 named points | `make faults` |
+| Same at W = 64 | at least 99% | 100.00% (296 of 296), and 176 of 176 named points | `make ci` (`make test`, `faults_w64`), `make faults` |
 | Iteration path at W = 1,024, `slx_red_bezout` and `slx_red` timed alone, slow corner, before placement | slack at least 0 at 1,739 ps | +995.3 ps from the select copies, +1,014.5 ps state to state (Bezout), +920.1 ps worst of `slx_red` | `make synth` |
 | `slx_ctl` control path at W = 1,024 timed alone | slack at least 0 at 1,739 ps | +373.7 ps, from the bit lengths at 30% input delay | `make synth` |
 | Worst setup slack, `slx_top` W = 128 one core (253,539 cells), slow corner, before placement | at least 0 | +225.4 ps (`state_q` of `slx_seq` to `res_sum_q` of `slx_chk`), no failing endpoint | `make synth` (the same `syn/synth.sh` step also runs first in the gate-level run of `make pnr`) |
