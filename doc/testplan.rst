@@ -62,6 +62,10 @@ Testbench
   ``slx_cpl_reorder`` (PopInOrder, PopReserved, AbortEnds, OutAccepted,
   OutInOrder and StoredPosted, listed under Ordering proofs), so they run in
   every top-level test. AbortEnds takes the bound given under Abort bound.
+- The memory model checks every record when its AW is presented. No read of
+  the job's A or B buffer may still be open, and none may be accepted later.
+  A buffer becomes available again when a later job that uses it is
+  submitted.
 - The interrupt model of ``irq`` applies the coalescing rule of the
   interface specification to the record write responses seen on the bus.
   Every enabled event must raise ``irq_o`` in exactly the cycle that the
@@ -86,85 +90,93 @@ to its end so that its coverage data is still written.
 Tests and cover points
 ----------------------
 
-=================================================  ================  ==========================================================
-Feature or rule                                    Test              Cover point
-=================================================  ================  ==========================================================
-Job flow from doorbell to record                   smoke             XGCD and INV, fast and constant-time
-Register map, reset values, refused accesses       regs              unmapped, RO, partial strobe, misaligned base, lock
-Corner operands                                    directed          a0 = b0, a0 = 1, all ones, power of two up to 2^(w-1)
-Random jobs over contexts with stalls              random_jobs       4 contexts, mixed ring sizes and weights, 48 jobs
-Zero operands, bits above w, both even             bad_operands      each in both modes and opcodes, RANGE_ERROR over zero
-Descriptor checks and their order                  bad_desc          every field of the table, four precedence pairs
-Operand and descriptor read errors                 read_errors       first, middle and last beat, SLVERR and DECERR
-Result and record write errors                     write_errors      first and last beat, record error enters ERROR
-Record write answered with DECERR                  record_decerr     ERROR, error interrupt, CQ_TAIL past the slot
-Doorbell and completion-head rules                 bad_doorbell      out of range, backwards, past S, full ring, in flight
-Full completion ring stalls only its context       cq_full           Sc = 2 full while another context completes 10 jobs
-Submission ring of two entries                     ring_two          S = 2 over several laps, full ring on one doorbell
-Abort with jobs in the core and staged             abort             one running, one staged, unfetched queue skipped
-Abort of an idle context                           abort_idle        fresh, after jobs and in ERROR, no access, runs again
-Reset in traffic and access right after            reset_traffic     two rounds, write and read in the first cycle after
-Swap of an even b0 undone (review finding 2)       finding2          XGCD(3,4), XGCD(3,8), INV(3 mod 8), random even b0
-Shared storage does not stall others (finding 4)   finding4          long constant-time job and 12 invalid descriptors
-Constant-time cycles and AXI sequence              ct_compare        zero, not invertible, bits above w, power of two
-Sustained load, core occupancy                     sustained         8 contexts x 16 jobs, W = 1,024, two cores
-Debug window permission and halt bit               debug_regs        strap set, halt bit read back, refused under lock
-Secret jobs, operands and records (finding 3)      key_basic         XGCD and INV, both modes, zero, both even, above w,
-                                                                     gcd(k, n) = 3, ignored buffer fields, bad secret opcode
-Framing errors routed by ID (finding 11)           key_framing       missing last, early last, error word, unknown IDs,
-                                                                     three requests open
-Dropped words and KEY_DROPPED                      key_dropped       unknown IDs, words after a fault, late words
-Request timeout (finding 12)                       key_timeout       every slot silent, partial stream, slow but in time,
-                                                                     request never taken and withdrawn
-Abort of secret jobs (finding 12)                  key_abort         waiting on words, one in a core and one staged
-Key request withdrawn by an abort                  key_withdraw      ready held low, no result packet, record ABORTED
-Result packet IDs on one handle (finding 14)       key_result_id     one aborted, both running
-Reset in a secret job (finding 6)                  key_reset_sweep   stream cut, reduction cut, state read after reset
-SLVERR beside a secret job                         key_slverr        last beat of A and of B while the secret job runs
-Secret constant-time timing (finding 5)            key_ct            zero, not invertible, both even, above w, all ones
-Debug permission with secret jobs (finding 7)      key_debug         every slot secret, halt then a secret job
-Stale key word on a reissued ID                    key_stale         timeout and abort, word in the packet's last cycle
-Halt against secret dispatch                       key_halt_race     halt offset swept over doorbell to key request
-Stale word waiting across the freed ID             key_stale_wait    timeout and abort, word presented with ready low
-Stale word held back by key_in_ready_o             key_stale_held    timeout and abort, word in the packet's last cycle
-Halt performed at the secret dispatch cycle        key_halt_cycle    others halted, others free, refused halt
-Abort beside a stalled key result stream           key_abort_held    one packet held, both result slots of a core held
-Result slots of a core at the ports                result_slots      W held, two secret results held, older first per exit
-Stale word against a request that needs its ID     key_stale_reuse   all IDs held on a stalled result stream, one freed a round
-Key words and request at the timeout deadline      key_timeout_edge  final word and last two words from -5 to +3 cycles, request
-                                                                     taken -2 to 0 cycles from the deadline, withdrawn after it
-Result packets cut while key_out is stuck          key_out_stuck     both slots of every core secret, public jobs of two
-                                                                     contexts behind, slot wait bound, cleared banks read zero,
-                                                                     and in key_out_stuck_mid after three words of a packet
-Abort beside a packet cut at its deadline          key_out_abort     abort within its bound, packet cut at f + KEY_TIMEOUT,
-                                                                     ABORTED and other-context packets cut behind it
-Final result word at the result deadline           key_out_edge      final word from d - 4 to d + 6 for 1, 2 and 6 word packets
-                                                                     and a ct status packet, ID reissued at d + n + 1 with all
-                                                                     IDs held, KEY_TIMEOUT 0 and 1, zero data while discarded
-Constant-time counts beside cut packets            key_out_ct        ct XGCD and INV, no cuts against two cuts before each job
-                                                                     and cuts while every second job runs, FAULTS, RERUNS
-Zeroization after secret jobs                      zeroize           DONE, zero operand, not invertible, key error, aborted
-                                                                     staged and in the core, beside a halted public job
-Interrupt coalescing by count and timeout          irq               count 0 and 1, timeout 0, count first, timer first,
-                                                                     every irq_o edge to the cycle
-Interrupt flag, mask, W1C and error bit            irq               flag restarts the count, rejected job counts, mask, error
-IRQ_STATUS clear against a completion event        irq_race          response 20 cycles before to 3 after the clear, enabled
-                                                                     and masked, meeting offset from the irq_o delays
-COAL_TIMEOUT write against a running timer         irq_timeout       shortened below and above the elapsed time, lengthened,
-                                                                     both terms equal and one cycle apart
-COAL_TIMEOUT edits at the expiry and to 0          irq_timeout_edit  0 early, mid lap and at the expiry, resumed after a wrap,
-                                                                     lengthened and shortened one cycle before, in and after
-COAL_COUNT write against pending records           irq_count         lowered below, to and to 0, raised, write -3 to +4 cycles
-                                                                     from a record response
-Coalescing timer wrapped under COAL_TIMEOUT 0      irq_wrap          write before the wrap and 600 cycles into the next lap
-Records of one context reordered across cores      reorder           long constant-time job, short jobs on the other core
-Abort behind another context's running jobs        abort_blocked     one job staged, one fetched, other writes in flight, restart
-Abort with the key port paused or held             abort_key         operand words paused, own packet held, other packet held
-Abort with every core halted                       abort_halted      secret job at the head, one of two cores halted
-Abort beside other contexts' in-order records      abort_flood       records stored behind a halted job, W stalled 95%
-Errors while a context aborts                      abort_error       refused CQ_HEAD, record SLVERR, fetches in flight
-Fetch share of the context weights                 weights           every context backlogged, weights 0 to 4
-=================================================  ================  ==========================================================
+=================================================  ==================  ==========================================================
+Feature or rule                                    Test                Cover point
+=================================================  ==================  ==========================================================
+Job flow from doorbell to record                   smoke               XGCD and INV, fast and constant-time
+Register map, reset values, refused accesses       regs                unmapped, RO, partial strobe, misaligned base, lock
+Corner operands                                    directed            a0 = b0, a0 = 1, all ones, power of two up to 2^(w-1)
+Random jobs over contexts with stalls              random_jobs         4 contexts, mixed ring sizes and weights, 48 jobs
+Zero operands, bits above w, both even             bad_operands        each in both modes and opcodes, RANGE_ERROR over zero
+Descriptor checks and their order                  bad_desc            every field of the table, four precedence pairs
+Operand and descriptor read errors                 read_errors         first, middle and last beat, SLVERR and DECERR
+Result and record write errors                     write_errors        first and last beat, record error enters ERROR
+Record write answered with DECERR                  record_decerr       ERROR, error interrupt, CQ_TAIL past the slot
+Doorbell and completion-head rules                 bad_doorbell        out of range, backwards, past S, full ring, in flight
+Full completion ring stalls only its context       cq_full             Sc = 2 full while another context completes 10 jobs
+Submission ring of two entries                     ring_two            S = 2 over several laps, full ring on one doorbell
+Abort with jobs in the core and staged             abort               one running, one staged, unfetched queue skipped
+Abort of an idle context                           abort_idle          fresh, after jobs and in ERROR, no access, runs again
+Reset in traffic and access right after            reset_traffic       two rounds, write and read in the first cycle after
+Swap of an even b0 undone (review finding 2)       finding2            XGCD(3,4), XGCD(3,8), INV(3 mod 8), random even b0
+Shared storage does not stall others (finding 4)   finding4            long constant-time job and 12 invalid descriptors
+Constant-time cycles and AXI sequence              ct_compare          zero, not invertible, bits above w, power of two
+Sustained load, core occupancy                     sustained           8 contexts x 16 jobs, W = 1,024, two cores
+Debug window permission and halt bit               debug_regs          strap set, halt bit read back, refused under lock
+Secret jobs, operands and records (finding 3)      key_basic           XGCD and INV, both modes, zero, both even, above w,
+                                                                       gcd(k, n) = 3, ignored buffer fields, bad secret opcode
+Framing errors routed by ID (finding 11)           key_framing         missing last, early last, error word, unknown IDs,
+                                                                       three requests open
+Dropped words and KEY_DROPPED                      key_dropped         unknown IDs, words after a fault, late words
+Request timeout (finding 12)                       key_timeout         every slot silent, partial stream, slow but in time,
+                                                                       request never taken and withdrawn
+Abort of secret jobs (finding 12)                  key_abort           waiting on words, one in a core and one staged
+Key request withdrawn by an abort                  key_withdraw        ready held low, no result packet, record ABORTED
+Result packet IDs on one handle (finding 14)       key_result_id       one aborted, both running
+Reset in a secret job (finding 6)                  key_reset_sweep     stream cut, reduction cut, state read after reset
+SLVERR beside a secret job                         key_slverr          last beat of A and of B while the secret job runs
+Secret constant-time timing (finding 5)            key_ct              zero, not invertible, both even, above w, all ones
+Debug permission with secret jobs (finding 7)      key_debug           every slot secret, halt then a secret job
+Stale key word on a reissued ID                    key_stale           timeout and abort, word in the packet's last cycle
+Halt against secret dispatch                       key_halt_race       halt offset swept over doorbell to key request
+Stale word waiting across the freed ID             key_stale_wait      timeout and abort, word presented with ready low
+Stale word held back by key_in_ready_o             key_stale_held      timeout and abort, word in the packet's last cycle
+Halt performed at the secret dispatch cycle        key_halt_cycle      others halted, others free, refused halt
+Abort beside a stalled key result stream           key_abort_held      one packet held, both result slots of a core held
+Result slots of a core at the ports                result_slots        W held, two secret results held, older first per exit
+Stale word against a request that needs its ID     key_stale_reuse     all IDs held on a stalled result stream, one freed a round
+Key words and request at the timeout deadline      key_timeout_edge    final word and last two words from -5 to +3 cycles, request
+                                                                       taken -2 to 0 cycles from the deadline, withdrawn after it
+Result packets cut while key_out is stuck          key_out_stuck       both slots of every core secret, public jobs of two
+                                                                       contexts behind, slot wait bound, cleared banks read zero,
+                                                                       and in key_out_stuck_mid after three words of a packet
+Abort beside a packet cut at its deadline          key_out_abort       abort within its bound, packet cut at f + KEY_TIMEOUT,
+                                                                       ABORTED and other-context packets cut behind it
+Final result word at the result deadline           key_out_edge        final word from d - 4 to d + 6 for 1, 2 and 6 word packets
+                                                                       and a ct status packet, ID reissued at d + n + 1 with all
+                                                                       IDs held, KEY_TIMEOUT 0 and 1, zero data while discarded
+Constant-time counts beside cut packets            key_out_ct          ct XGCD and INV, no cuts against two cuts before each job
+                                                                       and cuts while every second job runs, FAULTS, RERUNS
+Zeroization after secret jobs                      zeroize             DONE, zero operand, not invertible, key error, aborted
+                                                                       staged and in the core, beside a halted public job
+Interrupt coalescing by count and timeout          irq                 count 0 and 1, timeout 0, count first, timer first,
+                                                                       every irq_o edge to the cycle
+Interrupt flag, mask, W1C and error bit            irq                 flag restarts the count, rejected job counts, mask, error
+IRQ_STATUS clear against a completion event        irq_race            response 20 cycles before to 3 after the clear, enabled
+                                                                       and masked, meeting offset from the irq_o delays
+COAL_TIMEOUT write against a running timer         irq_timeout         shortened below and above the elapsed time, lengthened,
+                                                                       both terms equal and one cycle apart
+COAL_TIMEOUT edits at the expiry and to 0          irq_timeout_edit    0 early, mid lap and at the expiry, resumed after a wrap,
+                                                                       lengthened and shortened one cycle before, in and after
+COAL_COUNT write against pending records           irq_count           lowered below, to and to 0, raised, write -3 to +4 cycles
+                                                                       from a record response
+Coalescing timer wrapped under COAL_TIMEOUT 0      irq_wrap            write before the wrap and 600 cycles into the next lap
+Records of one context reordered across cores      reorder             long constant-time job, short jobs on the other core
+Abort behind another context's running jobs        abort_blocked       one job staged, one fetched, other writes in flight, restart
+Abort with the key port paused or held             abort_key           operand words paused, own packet held, other packet held
+Abort with every core halted                       abort_halted        secret job at the head, one of two cores halted
+Abort beside other contexts' in-order records      abort_flood         records stored behind a halted job, W stalled 95%
+Errors while a context aborts                      abort_error         refused CQ_HEAD, record SLVERR, fetches in flight
+Fetch share of the context weights                 weights             every context backlogged, weights 0 to 4
+No operand read after a READ_ERROR record          read_error_drain    SLVERR on the first beat of A, ten jobs, AR ready 2 to 20%
+No operand read after an ABORTED record            abort_reads         eight aborts with reads queued and open, latency 100 to 150
+Pointer writes to a DISABLED context               doorbell_disabled   CQ_HEAD equal to its value, never enabled and disabled later
+Malformed doorbell during ABORTING                 doorbell_aborting   SQ_TAIL of 2S, 0xFFFF and past S, well-formed T and T + 1
+Record-path descriptors in a ring of two slots     cq_two_bad          one job, two BAD_OPCODE, two jobs, three laps, random traffic
+Abort of fetched jobs with every core halted       halted_abort        Sc = 4, four fetched, abort, release, two more, two laps
+Pre- and post-processing budget                    pp_budget           20 random pairs with odd b0 and three corners per opcode,
+                                                                       fast XGCD and INV, W = 1,024, one job at a time
+=================================================  ==================  ==========================================================
 
 The cover points are covergroups in ``dv/top/slx_tb_cover.svh``, with
 plain bins and crosses only. They sample the testbench's own view: register
@@ -578,11 +590,13 @@ W       Cores  Contexts  Tests
 64      1, 2   8         every W = 64 line of ``tests.list``
 256     1, 2   8         every W = 256 line, ``reorder`` with two cores only
 64      1      1         smoke, random_jobs, abort, ct_compare
-64      4      1         smoke, random_jobs, abort, ct_compare, key_stale_reuse
+64      4      1         smoke, random_jobs, abort, ct_compare, key_stale_reuse,
+                         read_error_drain, abort_reads, cq_two_bad, halted_abort
 512     3      16        smoke, random_jobs (16 jobs), abort, ct_compare (16), reorder,
                          abort_blocked, abort_key, abort_halted, abort_flood, weights
 1,024   2      8         smoke, random_jobs (16 jobs), abort, ct_compare (16), reorder,
-                         abort_blocked, abort_key, abort_halted, abort_flood, weights
+                         abort_blocked, abort_key, abort_halted, abort_flood, weights,
+                         pp_budget
 2,048   1      16        smoke, random_jobs (12 jobs), abort, ct_compare (12),
                          abort_blocked, abort_key, abort_halted, abort_flood, weights
 ======  =====  ========  ============================================================
@@ -818,6 +832,18 @@ aborts, as ``slx_stage`` does.
   4 during the sweep. Up to the last fetch of the first context to run out,
   every window of 40 fetches, and of 40 dispatches, must give each context
   ``n_c`` with ``|n_c - 40*w_c/10| < w_c``.
+
+Four cases send descriptors to the record path between dispatches.
+``record_path_batches`` uses two completion slots for one job, two
+BAD_OPCODE descriptors and two jobs, with CQ_HEAD released after each
+batch. ``record_path_abort`` uses four slots, halts every core, fetches
+four jobs, aborts, releases the halts and runs two more.
+``record_path_pairs`` puts one to four record-path descriptors between
+jobs in a ring of two slots, which includes a step of two laps.
+``record_path_passing`` lets record-path entries leave while a job waits
+for a core. DispSeqOrder and ErrSeqOrder check every dispatch and every
+record-path entry against the oldest slot of its context that is still
+open.
 
 Target checks
 -------------
