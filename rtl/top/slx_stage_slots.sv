@@ -291,22 +291,36 @@ module slx_stage_slots
 
   // CANCEL
   // Cancels leave in the order of the aborts, the older slot first when both
-  // die together. The choice is registered and holds until the ring is ready.
+  // die together. The choice is registered and holds until the ring takes it.
+  // A chosen cancel is offered only once its slot has no read in flight,
+  // because the record that it becomes frees the operand buffers.
   logic cancel_accept;
   logic cancel_pick;
+  logic cancel_chosen_d, cancel_chosen_q;
+  logic cancel_slot_d, cancel_slot_q;
   logic cancel_valid_q;
-  logic cancel_slot_q;
 
   assign cancel_accept = cancel_valid_q && cancel_ready_i;
   assign cancel_pick   = (cancel_d[0] && cancel_d[1]) ? older_d : cancel_d[1];
 
+  always_comb begin
+    cancel_chosen_d = cancel_chosen_q;
+    cancel_slot_d   = cancel_slot_q;
+    if (!cancel_chosen_q || cancel_accept) begin
+      cancel_chosen_d = |cancel_d;
+      cancel_slot_d   = cancel_pick;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cancel_valid_q <= 1'b0;
-      cancel_slot_q  <= 1'b0;
-    end else if (!cancel_valid_q || cancel_ready_i) begin
-      cancel_valid_q <= |cancel_d;
-      cancel_slot_q  <= cancel_pick;
+      cancel_chosen_q <= 1'b0;
+      cancel_slot_q   <= 1'b0;
+      cancel_valid_q  <= 1'b0;
+    end else begin
+      cancel_chosen_q <= cancel_chosen_d;
+      cancel_slot_q   <= cancel_slot_d;
+      cancel_valid_q  <= cancel_chosen_d && !(|inflight_d[cancel_slot_d]);
     end
   end
 
@@ -369,9 +383,8 @@ module slx_stage_slots
             key_wait_d[s]   = 1'b0;
           end else if (stat_counts && stat_slot_i == 1'(s)) begin
             if (stat_error_i) begin
-              slot_state_d[s] = SLOT_READY;
               op_status_d[s] = ST_READ_ERROR;
-              pending_d[s] = '0;
+              pending_d[s]   = '0;
             end else begin
               nonzero_d[s][stat_operand_i] = nonzero_q[s][stat_operand_i] | stat_nonzero_i;
               range_d[s][stat_operand_i] = range_q[s][stat_operand_i] | stat_range_i;
@@ -379,6 +392,8 @@ module slx_stage_slots
             end
           end else if (&complete_q[s] && op_status_q[s] == ST_DONE) begin
             slot_state_d[s] = SLOT_FINISH;
+          end else if (op_status_q[s] == ST_READ_ERROR && !(|inflight_q[s])) begin
+            slot_state_d[s] = SLOT_READY;
           end
         end
         SLOT_FINISH: begin
@@ -618,6 +633,10 @@ module slx_stage_slots
     `SLX_ASSERT(OneCancel, dead_q[s] && slot_state_d[s] == SLOT_FREE |-> cancels_q[s] == 2'd1,
                 clk_i, rst_ni)
     `SLX_ASSERT(NoCancelWhenLive, !dead_q[s] |-> !(cancel_accept && cancel_slot_q == 1'(s)), clk_i,
+                rst_ni)
+    `SLX_ASSERT(NoCancelInFlight, cancel_valid_o && cancel_slot_q == 1'(s) |-> !(|inflight_q[s]),
+                clk_i, rst_ni)
+    `SLX_ASSERT(NoOfferInFlight, job_valid_o && offer_slot == 1'(s) |-> !(|inflight_q[s]), clk_i,
                 rst_ni)
     `SLX_ASSERT(
         StatsCleared,

@@ -435,7 +435,6 @@ module tb_slx_stage
   int stream_words;
   bit stream_good;
   int streams_checked = 0;
-  int drains_seen = 0;
 
   function automatic int beats_of(input int w);
     return (w + 127) / 128;
@@ -714,7 +713,7 @@ module tb_slx_stage
       if (release_seen) begin
         foreach (reads[i]) begin
           if (reads[i].id == core_job) begin
-            drains_seen++;
+            check(0, $sformatf("job %0d released with a read in flight", core_job));
             break;
           end
         end
@@ -1016,8 +1015,7 @@ module tb_slx_stage
           status_count[ST_RANGE_ERROR] > 0 && status_count[ST_ZERO_OPERAND] > 0 &&
           status_count[ST_READ_ERROR] > 0 && status_count[ST_KEY_ERROR] > 0 &&
           cancels > 0 && secret_cancels > 0 && cancel_stalls > 0 && dead_zero_checks > 0 &&
-          dead_frees > 0 && reused_slots > 0 && same_cycle_takes > 0 && start_with_take > 0 &&
-          drains_seen > 0,
+          dead_frees > 0 && reused_slots > 0 && same_cycle_takes > 0 && start_with_take > 0,
         "coverage of the test mix");
 
     $display("W %0d: %0d jobs made, %0d dispatched, %0d taken, %0d released, %0d lost to reset", W,
@@ -1031,8 +1029,8 @@ module tb_slx_stage
              key_grants, key_words, key_fails);
     $display("%0d zeroizations checked, %0d after a cancel, %0d dead secret slots freed",
              zero_checks, dead_zero_checks, dead_frees);
-    $display("%0d swaps, %0d powers of 64 or more, %0d streams, %0d restarts, %0d drains", swaps,
-             big_powers, streams_checked, restarts, drains_seen);
+    $display("%0d swaps, %0d powers of 64 or more, %0d streams, %0d restarts", swaps, big_powers,
+             streams_checked, restarts);
     $display(
         "%0d reads, %0d error beats, %0d foreign beats, %0d take with release, %0d start with take",
         read_requests, error_beats, foreign_beats, same_cycle_takes, start_with_take);
