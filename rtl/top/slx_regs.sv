@@ -189,13 +189,13 @@ module slx_regs
   logic               write_global;
   logic [RegBits-1:0] irq_set;
   logic [RegBits-1:0] irq_clear;
-  logic [NUM_CTX-1:0] bad_pointer;
+  logic [NUM_CTX-1:0] pointer_irq_error;
   logic [NUM_CTX-1:0] error_entry;
 
   assign write_global = write_fire && write_ok;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : gen_error_entry
-    assign error_entry[c] = bad_pointer[c] && (status_i[c].state != CTX_ERROR);
+    assign error_entry[c] = pointer_irq_error[c] && (status_i[c].state != CTX_ERROR);
   end
 
   always_comb begin
@@ -292,10 +292,9 @@ module slx_regs
       .cfg_o          (cfg_o),
       .status_i       (status_i),
       .abort_o        (abort_o),
-      .bad_pointer_o  (bad_pointer)
+      .bad_pointer_o  (bad_pointer_o),
+      .irq_error_o    (pointer_irq_error)
   );
-
-  assign bad_pointer_o = bad_pointer;
 
   // DEBUG WINDOW
   logic        sel_halt;

@@ -29,7 +29,8 @@ module slx_regs_ctx
     output slx_ctx_cfg_t    [NUM_CTX-1:0] cfg_o,
     input  slx_ctx_status_t [NUM_CTX-1:0] status_i,
     output logic            [NUM_CTX-1:0] abort_o,
-    output logic            [NUM_CTX-1:0] bad_pointer_o
+    output logic            [NUM_CTX-1:0] bad_pointer_o,  // not for a check that saw ABORTING
+    output logic            [NUM_CTX-1:0] irq_error_o     // sets the error bit
 );
 
   localparam int unsigned CtxIdxBits = (NUM_CTX > 1) ? $clog2(NUM_CTX) : 1;
@@ -43,9 +44,10 @@ module slx_regs_ctx
     return (32'(log2) >= RingLog2Min) && (32'(log2) <= RingLog2Max);
   endfunction
 
-  slx_ctx_cfg_t                     cfg_q            [NUM_CTX];
+  slx_ctx_cfg_t                     cfg_q              [NUM_CTX];
   logic            [   NUM_CTX-1:0] abort_q;
   logic            [   NUM_CTX-1:0] bad_pointer_q;
+  logic            [   NUM_CTX-1:0] irq_error_q;
 
   // WRITE CHECKS
   logic            [CtxIdxBits-1:0] wr_ctx;
@@ -70,6 +72,7 @@ module slx_regs_ctx
   logic            [           3:0] new_weight;
   logic                             pointer_ok_q;
   logic                             pointer_error_q;
+  logic                             pointer_aborting_q;
 
   assign wr_value = data_i[IndexBits-1:0];
   assign new_enable = data_i[0];
@@ -120,6 +123,7 @@ module slx_regs_ctx
     if (check_i) begin
       pointer_ok_q <= pointer_form_ok && pointer_state_ok;
       pointer_error_q <= !pointer_form_ok || !(pointer_state_ok || wr_status.state == CTX_ABORTING);
+      pointer_aborting_q <= wr_status.state == CTX_ABORTING;
     end
   end
 
@@ -141,9 +145,15 @@ module slx_regs_ctx
         cfg_q[c] <= '0;
         abort_q[c] <= 1'b0;
         bad_pointer_q[c] <= 1'b0;
+        irq_error_q[c] <= 1'b0;
       end else begin
         abort_q[c] <= 1'b0;
-        bad_pointer_q[c] <= refuse_i && (wr_i.index == CtxBits'(c));
+        irq_error_q[c] <= refuse_i && (wr_i.index == CtxBits'(c));
+
+        // The ring sees no pulse for a check that saw ABORTING, because the abort can end
+        // before the pulse arrives and the ring would then enter ERROR from ACTIVE.
+        bad_pointer_q[c] <= refuse_i && (wr_i.index == CtxBits'(c)) && !pointer_aborting_q;
+
         if (write_here) begin
           unique case (wr_i.target)
             REG_SQ_BASE_LO: cfg_q[c].sq_base[31:0] <= data_i;
@@ -178,6 +188,7 @@ module slx_regs_ctx
 
   assign abort_o = abort_q;
   assign bad_pointer_o = bad_pointer_q;
+  assign irq_error_o = irq_error_q;
 
   // READ SELECT
   logic [CtxIdxBits-1:0] read_ctx;
@@ -191,10 +202,13 @@ module slx_regs_ctx
   assign unused_fields = ^{wr_i.debug, wr_cfg.sq_base, wr_cfg.cq_base, wr_cfg.drain, wr_status.cq_reserved};
 
   // ASSERTIONS
-  `SLX_ASSERT(PulsesOneHot, $onehot0(abort_q | bad_pointer_q), clk_i, rst_ni)
-  `SLX_ASSERT(PulsesFollowWrite, (|(abort_q | bad_pointer_q)) |-> $past(write_i || refuse_i),
-              clk_i, rst_ni)
+  `SLX_ASSERT(PulsesOneHot, $onehot0(abort_q | irq_error_q), clk_i, rst_ni)
+  `SLX_ASSERT(PulsesFollowWrite, (|(abort_q | irq_error_q)) |-> $past(write_i || refuse_i), clk_i,
+              rst_ni)
   `SLX_ASSERT(OneWriteKind, !(write_i && refuse_i), clk_i, rst_ni)
   `SLX_ASSERT(ErrorOnlyRefused, check_i |=> !(pointer_ok_q && pointer_error_q), clk_i, rst_ni)
+  `SLX_ASSERT(NoErrorEntryFromAbort,
+              check_i && wr_status.state == CTX_ABORTING |-> ##2 bad_pointer_q == '0, clk_i, rst_ni)
+  `SLX_ASSERT(RingPulseSetsError, (bad_pointer_q & ~irq_error_q) == '0, clk_i, rst_ni)
 
 endmodule
