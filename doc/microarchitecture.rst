@@ -87,7 +87,7 @@ slx_regs
    output slx_ctx_cfg_t    [NX-1:0]    cfg_o,
    input  slx_ctx_status_t [NX-1:0]    status_i,
    output logic            [NX-1:0]    abort_o,        // pulse, accepted abort write
-   output logic            [NX-1:0]    bad_pointer_o,  // pulse, refused doorbell or head
+   output logic            [NX-1:0]    bad_pointer_o,  // pulse, refused doorbell or head whose check did not see ABORTING
    input  logic            [NX-1:0]    irq_done_i,     // pulse per completion interrupt event
    input  logic            [NX-1:0]    irq_error_i,    // pulse per context error
    input  logic                        count_done_i,   // pulse per record posted
