@@ -6,6 +6,7 @@ typedef class slx_tb_slot_tests;
 typedef class slx_tb_key_out_tests;
 typedef class slx_tb_key_out_edge_tests;
 typedef class slx_tb_record_tests;
+typedef class slx_tb_race_tests;
 
 class slx_tb_tests;
 
@@ -88,6 +89,10 @@ class slx_tb_tests;
       "read_error_drain", "abort_reads", "doorbell_disabled", "doorbell_aborting", "cq_two_bad", "halted_abort": begin
         slx_tb_record_tests record_tests = new(env, ctl, rng.next32());
         record_tests.run(name);
+      end
+      "abort_pointer_race": begin
+        slx_tb_race_tests pointer_tests = new(env, ctl, rng.next32());
+        pointer_tests.run(name);
       end
       default: slx_tb_error($sformatf("unknown test %s", name));
     endcase
@@ -1312,3 +1317,4 @@ endclass
 `include "slx_tb_key_out_tests.svh"
 `include "slx_tb_key_out_edge.svh"
 `include "slx_tb_record_tests.svh"
+`include "slx_tb_race_tests.svh"
