@@ -399,10 +399,12 @@ module tb_slx_stage
   longint last_ready_at;
   int read_requests = 0;
   int error_beats = 0;
+  int errors_before_last = 0;  // error beat while other reads of the job were open
   int foreign_beats = 0;
 
   int abort_left[NumCtx];
   int aborted_jobs = 0;
+  int aborts_with_reads = 0;
 
   int cancel_expect[$];
   int cancels = 0;
@@ -443,6 +445,42 @@ module tb_slx_stage
   function automatic int words_of(input int w);
     return (w + 63) / 64;
   endfunction
+
+  // reads of the job registered on the request port or not yet answered in full
+  function automatic int open_reads(input int id);
+    int count;
+    count = (rd_req_valid && int'(rd_req.addr[43:12]) == id) ? 1 : 0;
+    foreach (reads[i]) if (reads[i].id == id) count++;
+    return count;
+  endfunction
+
+  // presents the next beat of the oldest open read, with its error if due
+  task automatic send_beat();
+    image_t image;
+    image = reads[0].operand ? job_b[reads[0].id] : job_a[reads[0].id];
+    rd_beat_valid <= 1'b1;
+    rd_beat.client <= ClientBits'(ClientId);
+    rd_beat.tag <= reads[0].tag;
+    rd_beat.beat <= XferBeatsBits'(reads[0].next);
+    rd_beat.last <= (reads[0].next == reads[0].beats - 1);
+    if (reads[0].next == reads[0].error_beat) begin
+      rd_beat.error <= 1'b1;
+      rd_beat.data  <= {$urandom, $urandom, $urandom, $urandom};
+      job_read_error[reads[0].id] = 1'b1;
+      error_beats++;
+      if (reads[0].next < reads[0].beats - 1 || open_reads(reads[0].id) > 1) begin
+        errors_before_last++;
+      end
+    end else begin
+      rd_beat.error <= 1'b0;
+      rd_beat.data  <= image[128*reads[0].next+:128];
+    end
+    reads[0].next++;
+    if (reads[0].next == reads[0].beats) begin
+      tag_busy[reads[0].tag[1:0]] = 1'b0;
+      void'(reads.pop_front());
+    end
+  endtask
 
   function automatic bit sweep_clean();
     for (int i = 0; i < BeatsMax; i++) begin
@@ -542,6 +580,96 @@ module tb_slx_stage
     end
   endfunction
 
+  // DIRECTED CASES
+  // The random model stands still while these run. A case sets drive between
+  // edges and the clocked block applies it. The memory accepts as many requests
+  // as accept_credit allows and sends as many beats as beat_credit allows, so a
+  // read can be held on the request port or outstanding for as long as a case
+  // needs.
+  localparam int unsigned HoldCycles = 40;
+  localparam int unsigned WaitLimit = 400;
+
+  typedef struct {
+    logic disp_valid;
+    slx_job_t disp_job;
+    logic [NumCtx-1:0] abort;
+    logic cancel_ready;
+    logic take;
+    logic release_job;
+  } drive_t;
+
+  bit directed = 1'b0;
+  drive_t drive;
+  int accept_credit;
+  int beat_credit;
+  int error_job = -1;  // its operand A fails on the first beat
+  int next_directed = Jobs;
+  int requests_of[int];
+  longint offer_at[int];  // first edge with the job offered
+  longint last_beat_at[int];  // edge that presents its latest beat
+  longint cancel_at[int];
+  slx_status_e take_status[int];
+  int cancel_order[$];
+
+  task automatic directed_edge();
+    int id;
+    if (disp_valid && disp_ready) drive.disp_valid = 1'b0;
+    if (job_take) begin
+      drive.take = 1'b0;
+      take_status[int'(job.job.tag)] = job.op_status;
+    end
+    if (job_valid) begin
+      id = int'(job.job.tag);
+      if (!offer_at.exists(id)) offer_at[id] = cycle;
+      check(open_reads(id) == 0, $sformatf("job %0d offered with reads open", id));
+    end
+    if (cancel_valid) begin
+      id = int'(cancel_job.tag);
+      check(open_reads(id) == 0, $sformatf("cancel of job %0d with reads open", id));
+      if (cancel_ready) begin
+        cancel_at[id] = cycle;
+        cancel_order.push_back(id);
+        check(cancel_job.status == ST_ABORTED, $sformatf("cancel of job %0d not ABORTED", id));
+      end
+    end
+
+    // memory
+    if (rd_req_valid && rd_req_ready) begin
+      read_t read;
+      id = int'(rd_req.addr[43:12]);
+      read.id = id;
+      read.operand = rd_req.addr[11];
+      read.tag = rd_req.tag;
+      read.beats = int'(rd_req.beats);
+      read.next = 0;
+      read.error_beat = (id == error_job && !read.operand) ? 0 : -1;
+      read.ready_at = cycle;
+      reads.push_back(read);
+      requests_of[id] = requests_of.exists(id) ? requests_of[id] + 1 : 1;
+      accept_credit--;
+    end
+    rd_beat_valid <= 1'b0;
+    if (beat_credit > 0 && reads.size() != 0) begin
+      last_beat_at[reads[0].id] = cycle;
+      send_beat();
+      beat_credit--;
+    end
+
+    disp_valid <= drive.disp_valid;
+    disp_job <= drive.disp_job;
+    abort <= drive.abort;
+    rd_req_ready <= (accept_credit > 0);
+    cancel_ready <= drive.cancel_ready;
+    take_q <= drive.take;
+    release_job <= drive.release_job;
+    drive.release_job = 1'b0;
+    start_q <= 1'b0;
+    start_joined_q <= 1'b0;
+    grant_enable <= 1'b0;
+    word_offer <= 1'b0;
+    fail_offer <= '0;
+  endtask
+
   // ONE CYCLE OF EVERY MODEL
   // All models run in one block, so the order of events within an edge is explicit.
   always @(posedge clk) begin
@@ -600,6 +728,8 @@ module tb_slx_stage
         disp_valid <= 1'b1;
         disp_job   <= job_token[disp_id];
       end
+    end else if (directed) begin
+      directed_edge();
     end else begin
       cycles_since_reset++;
 
@@ -648,7 +778,12 @@ module tb_slx_stage
         slot_was_dead[dut.u_slots.disp_slot] = 1'b0;
       end
 
-      // cancels come once per aborted staged job, in the order of the aborts
+      // cancels come once per aborted staged job, in the order of the aborts,
+      // and only once every read of the job has been answered
+      if (cancel_valid) begin
+        check(open_reads(int'(cancel_job.tag)) == 0, $sformatf(
+              "cancel of job %0d with reads open", cancel_job.tag));
+      end
       if (cancel_valid && cancel_ready) begin
         slx_job_t expect_job;
         id = int'(cancel_job.tag);
@@ -671,6 +806,7 @@ module tb_slx_stage
         id = int'(job.job.tag);
         check(id < jobs_made && job_state[id] == JOB_STAGED, $sformatf(
               "job %0d offered in state %s", id, job_state[id].name()));
+        check(open_reads(id) == 0, $sformatf("job %0d offered with reads open", id));
       end
 
       // key requests and grants
@@ -711,12 +847,6 @@ module tb_slx_stage
 
       // core: release before take, because both may come in one cycle
       if (release_seen) begin
-        foreach (reads[i]) begin
-          if (reads[i].id == core_job) begin
-            check(0, $sformatf("job %0d released with a read in flight", core_job));
-            break;
-          end
-        end
         job_state[core_job] = JOB_RELEASED;
         released++;
         core_job = -1;
@@ -783,6 +913,7 @@ module tb_slx_stage
             job_state[id]   = JOB_DEAD;
             cancel_expect.push_back(id);
             aborted_jobs++;
+            if (open_reads(id) != 0) aborts_with_reads++;
           end else begin
             keep.push_back(id);
           end
@@ -831,27 +962,7 @@ module tb_slx_stage
       rd_req_ready  <= ($urandom_range(99) < 60);
       rd_beat_valid <= 1'b0;
       if (reads.size() != 0 && cycle >= reads[0].ready_at && $urandom_range(99) < 75) begin
-        image_t image;
-        image = reads[0].operand ? job_b[reads[0].id] : job_a[reads[0].id];
-        rd_beat_valid <= 1'b1;
-        rd_beat.client <= ClientBits'(ClientId);
-        rd_beat.tag <= reads[0].tag;
-        rd_beat.beat <= XferBeatsBits'(reads[0].next);
-        rd_beat.last <= (reads[0].next == reads[0].beats - 1);
-        if (reads[0].next == reads[0].error_beat) begin
-          rd_beat.error <= 1'b1;
-          rd_beat.data  <= {$urandom, $urandom, $urandom, $urandom};
-          job_read_error[reads[0].id] = 1'b1;
-          error_beats++;
-        end else begin
-          rd_beat.error <= 1'b0;
-          rd_beat.data  <= image[128*reads[0].next+:128];
-        end
-        reads[0].next++;
-        if (reads[0].next == reads[0].beats) begin
-          tag_busy[reads[0].tag[1:0]] = 1'b0;
-          void'(reads.pop_front());
-        end
+        send_beat();
       end else if ($urandom_range(99) < 20) begin
         rd_beat_valid <= 1'b1;
         rd_beat.client <= ClientBits'((ClientId + 1 + $urandom_range(5)) % 8);
@@ -972,6 +1083,213 @@ module tb_slx_stage
     end
   end
 
+  // Directed jobs are public or secret, at full width, numbered after the random ones.
+  function automatic int directed_job(input int ctx, input bit secret);
+    int id;
+    id = next_directed++;
+    make_job(id);
+    job_width[id] = W;
+    job_token[id].ctx = CtxBits'(ctx);
+    job_token[id].secret = secret;
+    job_token[id].width = WidthBits'(W);
+    job_token[id].key_handle = 32'(id);
+    return id;
+  endfunction
+
+  task automatic directed_dispatch(input int id);
+    int edges;
+    drive.disp_valid = 1'b1;
+    drive.disp_job = job_token[id];
+    edges = 0;
+    do begin
+      @(negedge clk);
+      edges++;
+    end while (drive.disp_valid && edges < WaitLimit);
+    check(!drive.disp_valid, $sformatf("job %0d not dispatched", id));
+    drive.disp_valid = 1'b0;
+  endtask
+
+  task automatic wait_requests(input int id, input int count);
+    int edges;
+    edges = 0;
+    while (!(requests_of.exists(id) && requests_of[id] == count) && edges < WaitLimit) begin
+      @(negedge clk);
+      edges++;
+    end
+    check(edges < WaitLimit, $sformatf("job %0d: %0d read requests not taken", id, count));
+  endtask
+
+  task automatic abort_context(input int ctx);
+    drive.abort[ctx] = 1'b1;
+    repeat (4) @(negedge clk);
+    drive.abort[ctx] = 1'b0;
+  endtask
+
+  // The beats still held are released, and the case waits for the given cancels.
+  task automatic wait_cancels(input int count);
+    int edges;
+    edges = 0;
+    while (cancel_order.size() < count && edges < WaitLimit) begin
+      @(negedge clk);
+      edges++;
+    end
+    check(edges < WaitLimit, $sformatf("%0d of %0d cancels seen", cancel_order.size(), count));
+  endtask
+
+  // SLVERR on the first beat of A, while B is outstanding or, with b_held set,
+  // still waits on the request port. The job must not be offered before the
+  // last beat of B has been answered.
+  task automatic case_read_error(input bit b_held);
+    int id;
+    int edges;
+    id = directed_job(0, 1'b0);
+    error_job = id;
+    accept_credit = b_held ? 1 : 2;
+    beat_credit = 0;
+    directed_dispatch(id);
+    wait_requests(id, b_held ? 1 : 2);
+    repeat (2) @(negedge clk);
+    if (b_held) check(rd_req_valid && !rd_req_ready, "read of B not held on the request port");
+
+    beat_credit = 1;
+    repeat (HoldCycles) @(negedge clk);
+    check(!offer_at.exists(id), $sformatf(
+          "read error case %0d: job offered with %s", b_held, b_held ? "B held on the request port" :
+          "B outstanding"));
+
+    accept_credit = b_held ? 1 : 0;
+    beat_credit = 2 * BeatsMax;
+    edges = 0;
+    while (!offer_at.exists(id) && edges < WaitLimit) begin
+      @(negedge clk);
+      edges++;
+    end
+    check(offer_at.exists(id) && last_beat_at.exists(id) && offer_at[id] > last_beat_at[id],
+          $sformatf("read error case %0d: job not offered after its last beat", b_held));
+    check(requests_of[id] == 2, $sformatf("read error case %0d: %0d read requests", b_held,
+                                          requests_of[id]));
+
+    drive.take = 1'b1;
+    edges = 0;
+    do begin
+      @(negedge clk);
+      edges++;
+    end while (drive.take && edges < WaitLimit);
+    check(!drive.take, "directed job not taken");
+    drive.take = 1'b0;
+    check(take_status.exists(id) && take_status[id] == ST_READ_ERROR, $sformatf(
+          "read error case %0d: job not taken as READ_ERROR", b_held));
+    drive.release_job = 1'b1;
+    repeat (4) @(negedge clk);
+    error_job = -1;
+  endtask
+
+  // Abort of a slot with A outstanding and B still on the request port. The
+  // cancel must wait for the last beat of B, and B must still be requested.
+  task automatic case_abort_reads();
+    int id;
+    id = directed_job(1, 1'b0);
+    accept_credit = 1;
+    beat_credit = 0;
+    cancel_order.delete();
+    directed_dispatch(id);
+    wait_requests(id, 1);
+    repeat (2) @(negedge clk);
+    check(rd_req_valid && !rd_req_ready, "read of B not held on the request port");
+
+    abort_context(1);
+    repeat (HoldCycles) @(negedge clk);
+    check(cancel_order.size() == 0, "abort case: cancel with reads open");
+
+    accept_credit = 1;
+    beat_credit = 2 * BeatsMax;
+    wait_cancels(1);
+    check(cancel_order.size() == 1 && cancel_order[0] == id && cancel_at[id] > last_beat_at[id],
+          "abort case: cancel not after the last beat");
+    check(requests_of[id] == 2, $sformatf("abort case: %0d read requests", requests_of[id]));
+    check(!offer_at.exists(id), "abort case: aborted job offered");
+  endtask
+
+  // Two jobs of one context die together: the older with both reads
+  // outstanding, the younger a secret job waiting for its key. The younger
+  // cancel must wait behind the older one.
+  task automatic case_abort_pair();
+    int older;
+    int younger;
+    older = directed_job(2, 1'b0);
+    younger = directed_job(2, 1'b1);
+    accept_credit = 2;
+    beat_credit = 0;
+    cancel_order.delete();
+    directed_dispatch(older);
+    wait_requests(older, 2);
+    directed_dispatch(younger);
+    repeat (4) @(negedge clk);
+
+    abort_context(2);
+    repeat (HoldCycles) @(negedge clk);
+    check(cancel_order.size() == 0, "abort pair case: cancel with reads open");
+
+    beat_credit = 2 * BeatsMax;
+    wait_cancels(2);
+    check(cancel_order.size() == 2 && cancel_order[0] == older && cancel_order[1] == younger,
+          "abort pair case: cancels out of order");
+    check(cancel_at.exists(older) && cancel_at[older] > last_beat_at[older],
+          "abort pair case: cancel not after the last beat");
+  endtask
+
+  // Aborts of two contexts in turn. The younger slot dies first with its reads
+  // outstanding, then the older secret slot, which has none. The cancels keep
+  // the order of the aborts.
+  task automatic case_abort_turns();
+    int older;
+    int younger;
+    older = directed_job(3, 1'b1);
+    younger = directed_job(0, 1'b0);
+    accept_credit = 2;
+    beat_credit = 0;
+    cancel_order.delete();
+    directed_dispatch(older);
+    directed_dispatch(younger);
+    wait_requests(younger, 2);
+
+    abort_context(0);
+    repeat (5) @(negedge clk);
+    abort_context(3);
+    repeat (HoldCycles) @(negedge clk);
+    check(cancel_order.size() == 0, "abort turns case: cancel with reads open");
+
+    beat_credit = 2 * BeatsMax;
+    wait_cancels(2);
+    check(cancel_order.size() == 2 && cancel_order[0] == younger && cancel_order[1] == older,
+          "abort turns case: cancels not in the order of the aborts");
+    check(cancel_at.exists(younger) && cancel_at[younger] > last_beat_at[younger],
+          "abort turns case: cancel not after the last beat");
+  endtask
+
+  task automatic run_directed();
+    @(negedge clk);
+    drive = '{default: '0};
+    drive.cancel_ready = 1'b1;
+    accept_credit = 0;
+    beat_credit = 0;
+    directed = 1'b1;
+    repeat (4) @(negedge clk);
+
+    case_read_error(1'b0);
+    case_read_error(1'b1);
+    case_abort_reads();
+    case_abort_pair();
+    case_abort_turns();
+
+    repeat (20) @(negedge clk);
+    check(
+        reads.size() == 0 && !rd_req_valid && !job_valid && !cancel_valid &&
+          int'(dut.u_slots.slot_state_q[0]) == 0 && int'(dut.u_slots.slot_state_q[1]) == 0,
+        "slots not free after the directed cases");
+    $display("directed cases: %0d jobs", next_directed - Jobs);
+  endtask
+
   // RUN
   initial begin
     int idle;
@@ -1015,8 +1333,12 @@ module tb_slx_stage
           status_count[ST_RANGE_ERROR] > 0 && status_count[ST_ZERO_OPERAND] > 0 &&
           status_count[ST_READ_ERROR] > 0 && status_count[ST_KEY_ERROR] > 0 &&
           cancels > 0 && secret_cancels > 0 && cancel_stalls > 0 && dead_zero_checks > 0 &&
-          dead_frees > 0 && reused_slots > 0 && same_cycle_takes > 0 && start_with_take > 0,
+          dead_frees > 0 && reused_slots > 0 && same_cycle_takes > 0 && start_with_take > 0 &&
+          errors_before_last > 0 && aborts_with_reads > 0,
         "coverage of the test mix");
+
+    // directed cases on the idle unit
+    run_directed();
 
     $display("W %0d: %0d jobs made, %0d dispatched, %0d taken, %0d released, %0d lost to reset", W,
              jobs_made, dispatched, taken_count, released, lost);
@@ -1031,9 +1353,10 @@ module tb_slx_stage
              zero_checks, dead_zero_checks, dead_frees);
     $display("%0d swaps, %0d powers of 64 or more, %0d streams, %0d restarts", swaps, big_powers,
              streams_checked, restarts);
-    $display(
-        "%0d reads, %0d error beats, %0d foreign beats, %0d take with release, %0d start with take",
-        read_requests, error_beats, foreign_beats, same_cycle_takes, start_with_take);
+    $display("%0d reads, %0d error beats (%0d with reads still open), %0d foreign beats", read_requests,
+             error_beats, errors_before_last, foreign_beats);
+    $display("%0d aborts with reads open, %0d take with release, %0d start with take",
+             aborts_with_reads, same_cycle_takes, start_with_take);
     $display("kinds: %p", kind_count);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_slx_stage failed");
