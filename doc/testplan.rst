@@ -174,7 +174,7 @@ Pointer writes to a DISABLED context               doorbell_disabled   CQ_HEAD e
 Malformed doorbell during ABORTING                 doorbell_aborting   SQ_TAIL of 2S, 0xFFFF and past S, well-formed T and T + 1
 Record-path descriptors in a ring of two slots     cq_two_bad          one job, two BAD_OPCODE, two jobs, three laps, random traffic
 Abort of fetched jobs with every core halted       halted_abort        Sc = 4, four fetched, abort, release, two more, two laps
-Refused pointer write at the end of an abort      abort_pointer_race  CQ_HEAD 2Sc and SQ_TAIL 2S, check cycle 8 before to 4 after
+Refused pointer write at the end of an abort       abort_pointer_race  CQ_HEAD 2Sc and SQ_TAIL 2S, check cycle 8 before to 4 after
 Pre- and post-processing budget                    pp_budget           20 random pairs with odd b0 and three corners per opcode,
                                                                        fast XGCD and INV, W = 1,024, one job at a time
 =================================================  ==================  ==========================================================
