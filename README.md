@@ -167,7 +167,8 @@ unless its row says otherwise.
 | Figure | Target | Measured | Target run |
 |---|---|---|---|
 | Fast-mode mean iterations, 1,000 seeded pairs with odd b0, W = 1,024 | at most 1.3*W | 1.102*W (max 1.141*W) | `make ci` (`make test`, `perf_fast_w1024`), `make perf` |
-| Pre- plus post-processing cycles per job, W = 1,024 fast, XGCD and INV | at most 160 | 131 worst, 119 (XGCD) and 121 (INV) mean | `make ci` (`make test`, `perf_fast_w1024`), `make perf` |
+| Pre- plus post-processing cycles per fast job at W = 1,024, from the last operand beat on R to the first AW of the result, beyond the T + 2 update cycles, XGCD and INV, one job at a time | at most 160 | 139 worst, 125.0 (XGCD) and 125.8 (INV) mean over 23 jobs each | `make ci` (`make test`, `top_pp_budget_c2_w1024`) |
+| Same budget at the core harness, from the take of the job to the handoff of its result beyond T, 1,000 pairs | at most 160 | 131 worst, 119 (XGCD) and 121 (INV) mean | `make ci` (`make test`, `perf_fast_w1024`), `make perf` |
 | Results of all 65,536 pairs at W = 8, XGCD and INV, fast and constant-time, against the model bit-exactly (coefficients, inverse, iteration count) and `math.gcd`, `pow` and the identity in exact integers | every job passes | 262,144 jobs in the fast shards and 262,144 in the constant-time shards, 0 failed | `make ci` (`make test`, `core_exhaustive_W8_*`) |
 | Corner sets at the core: a common power of two up to 2^(W-1), a0 = b0, a0 = 1, all-ones at full width, W = 8 to 1,024 | every job passes | 54 runs of the `corners_W*` sets (fast, constant-time, abort, reset, upset and secret variants) passed | `make ci` (`make test`, `core_corners_*`) |
 | SLVERR on the last operand beat of one context while another context's secret job runs, and an abort with one job in a core and one staged | defined status, other contexts exact | `key_slverr` passes at W = 64 and 256 with one and two cores, and `abort` on every build of the list, W = 64 to 2,048 | `make ci` (`make test`) |
@@ -181,10 +182,10 @@ unless its row says otherwise.
 | Same at W = 64 | at least 99% | 100.00% (296 of 296), and 176 of 176 named points | `make ci` (`make test`, `faults_w64`), `make faults` |
 | Iteration path at W = 1,024, `slx_red_bezout` and `slx_red` timed alone, slow corner, before placement | slack at least 0 at 1,739 ps | +995.3 ps from the select copies, +1,014.5 ps state to state (Bezout), +920.1 ps worst of `slx_red` | `make synth` |
 | `slx_ctl` control path at W = 1,024 timed alone | slack at least 0 at 1,739 ps | +373.7 ps, from the bit lengths at 30% input delay | `make synth` |
-| Worst setup slack, `slx_top` W = 128 one core (253,539 cells), slow corner, before placement | at least 0 | +225.4 ps (`state_q` of `slx_seq` to `res_sum_q` of `slx_chk`), no failing endpoint | `make synth` (the same `syn/synth.sh` step also runs first in the gate-level run of `make pnr`) |
+| Worst setup slack, `slx_top` W = 128 one core (253,051 cells), slow corner, before placement | at least 0 | +181.6 ps (`state_q` of `slx_seq` to `res_sum_q` of `slx_chk`), no failing endpoint | the `syn/synth.sh` step of the gate-level run of `make pnr` (`make synth` runs the same step and was not rerun on this RTL) |
 | Worst setup slack, `slx_core` W = 128 with the Bezout variables as black boxes (65,459 cells), slow corner, before placement | at least 0 | +199.4 ps, no failing endpoint | `make synth` |
-| Whole engine at W = 1,024 with two cores (551,072 cells), with every carry-save adder (`slx_csa`, in `slx_red`, the Bezout variables and the 64-bit lanes of `slx_cpa`) and the Bezout variables as black boxes, stock abc script, slow corner, before placement | slack at least 0 at 1,739 ps | +48.7 ps (`pc_q` of `slx_seq` to `res_sum_q` of `slx_chk`), no failing endpoint. The boxed logic is timed by the W = 1,024 rows above and the `slx_cpa` layout | `make synth` (`synth_top_w1024_c2`) |
-| Whole engine at W = 1,024 with two cores mapped whole with its hierarchy kept (1,500,548 cells, 101,116 flops), under the lighter abc script of the wide datapath | slack at least 0 at 1,739 ps | +41.0 ps (`pc_q` of `slx_seq` to `res_sum_q` of `slx_chk`), no failing endpoint | `make synth` (`synth_top_w1024_c2_fast`) |
+| Whole engine at W = 1,024 with two cores (551,072 cells), with every carry-save adder (`slx_csa`, in `slx_red`, the Bezout variables and the 64-bit lanes of `slx_cpa`) and the Bezout variables as black boxes, stock abc script, slow corner, before placement | slack at least 0 at 1,739 ps | +48.7 ps (`pc_q` of `slx_seq` to `res_sum_q` of `slx_chk`), no failing endpoint. The boxed logic is timed by the W = 1,024 rows above and the `slx_cpa` layout | `make synth` (`synth_top_w1024_c2`), run on the RTL before the last changes to `slx_stage` and `slx_regs`, and not rerun since |
+| Whole engine at W = 1,024 with two cores mapped whole with its hierarchy kept (1,500,548 cells, 101,116 flops), under the lighter abc script of the wide datapath | slack at least 0 at 1,739 ps | +41.0 ps (`pc_q` of `slx_seq` to `res_sum_q` of `slx_chk`), no failing endpoint | `make synth` (`synth_top_w1024_c2_fast`), run on the RTL before the last changes to `slx_stage` and `slx_regs`, and not rerun since |
 | Layout, every unit at its `make pnr` size, one 575 MHz clock (1,739 ps) with minimum and maximum delays on every port: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | met by every unit in the table below | `make pnr` |
 | Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` (`scripts/gate.sh`) |
 | Proofs at W = 8 to 16 | proved, bounded proofs with their depth | every proof of the table below passes apart from the `ring` task of `order_pdr`, an unbounded attempt beside the bounded and k-induction ordering proofs, which is undecided. The two Bezout invariants are closed at W = 8, 12 and 16 by the chain of load, step, run, hold and ring-step proofs in the test plan, not by one proof | `make formal`, `make formal-ci` |
@@ -203,8 +204,8 @@ tap, fill and hold buffer cells):
 |---|---|---|---|---|---|---|---|
 | `slx_key` | one core | 7,841 | +33.7 | +7.5 | +358.6 | +31.4 | 0 |
 | `slx_dma` | one core | 30,628 | +249.4 | +4.1 | +449.8 | +24.0 | 0 |
-| `slx_regs` | W = 128 | 51,840 | +27.2 | +6.8 | +626.2 | +39.7 | 0 |
-| `slx_stage` | W = 128 | 51,126 | +181.3 | +1.4 | +409.3 | +13.4 | 0 |
+| `slx_regs` | W = 128 | 52,322 | +22.5 | +6.7 | +624.4 | +39.2 | 0 |
+| `slx_stage` | W = 128 | 52,103 | +134.6 | +1.1 | +408.9 | +16.1 | 0 |
 | `slx_ring` | W = 128 | 78,405 | +124.8 | +2.6 | +368.0 | +27.7 | 0 |
 | `slx_cpl` | W = 128 | 149,794 | +115.8 | +9.9 | +644.2 | +43.5 | 0 |
 | `slx_ctl` | W = 64 | 5,905 | +27.9 | +7.0 | +492.4 | +24.0 | 0 |
