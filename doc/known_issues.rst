@@ -22,10 +22,6 @@ Layout
 
 - ``slx_core`` is laid out unit by unit at W = 64. The paths between its
   units are timed only by ``make synth``.
-- ``make synth`` was not rerun after the last changes to ``slx_stage``
-  and ``slx_regs``. Its whole-engine runs at W = 1,024 in the README were
-  taken on the RTL before them. The layouts of both units and the synthesis
-  of ``slx_top`` at W = 128 in the gate-level run are on the final RTL.
 
 Proofs not closed
 -----------------
