@@ -974,11 +974,11 @@ passed with these figures:
 =================================  ===================  ======
 Points                             Covered              Target
 =================================  ===================  ======
-Lines of ``rtl/``                  1,454 of 1,472       90%
-                                   (98.8%)
-Branches of ``rtl/``               1,121 of 1,152       90%
+Lines of ``rtl/``                  1,480 of 1,497       90%
+                                   (98.9%)
+Branches of ``rtl/``               1,144 of 1,176       90%
                                    (97.3%)
-Covergroup bins and RTL cover      495 of 495, and 2    all
+Covergroup bins and RTL cover      513 of 513, and 1    all
 properties                         excluded
 =================================  ===================  ======
 
