@@ -97,9 +97,11 @@ severity, the fix and the test or run that covers it.
      - medium
      - ``make perf`` and ``make faults`` run them on a core harness, sharded
        by seed. ``make test`` runs the builds above W = 256 on a short list
-       of tests with fewer jobs.
-     - ``make perf`` (core harness and sustained top-level load) and
-       ``make faults`` (core harness, sharded by seed).
+       of tests with fewer jobs, and runs the fast-mode set, the sustained
+       load and the W = 64 upset campaign as checks that fail on a miss. The
+       upset campaign at W = 1,024 runs only in ``make faults``.
+     - ``perf_fast_w1024``, ``perf_load_w1024_c2`` and ``faults_w64`` in
+       ``make test``, ``make perf`` and ``make faults``.
    * - 9
      - An upset of the zero flag or the constant-time counter ends the run
        early with a result that still passes the identity.
