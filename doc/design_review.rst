@@ -219,8 +219,9 @@ Faults found in the design
 --------------------------
 
 These faults were found after design work began, by the upset campaign, the
-zeroize test, a reading of the completion path for the abort bound and the
-whole-engine synthesis. They
+zeroize test, a reading of the completion path for the abort bound, the
+whole-engine synthesis, and top-level tests and readings of the register
+and staging paths. They
 did not come from the design review, and they are kept here with the same
 columns.
 
@@ -350,3 +351,43 @@ columns.
      - The weight is registered in ``slx_seq_decode``. Its inputs are fixed
        from dispatch, so the pass schedule is unchanged.
      - ``make synth`` (``synth_top_w1024_c2_fast``), ``make perf``.
+   * - 33
+     - A job whose A read ends in SLVERR is offered to the core, and an
+       aborted staged job is cancelled, while its other operand read is
+       still queued or outstanding. Its record is written before the read
+       is answered, or before the read reaches AR.
+     - high
+     - ``slx_stage`` offers a READ_ERROR job and raises a cancel only once
+       the slot has no read in flight. The cancel order is kept.
+     - Top tests ``read_error_drain`` and ``abort_reads``, the record read
+       rule of the memory model in every top test, and the directed cases
+       of ``unit_stage``.
+   * - 34
+     - CQ_HEAD written to a DISABLED context with the value it holds is
+       accepted, with no error bit.
+     - low
+     - The completion-head check has a state term.
+     - Top test ``doorbell_disabled``.
+   * - 35
+     - A malformed SQ_TAIL refused during ABORTING sets no error bit,
+       because the doorbell check folds the ACTIVE state into its form.
+     - low
+     - Form and state are checked apart.
+     - Top test ``doorbell_aborting``.
+   * - 36
+     - A refused pointer write whose check sees ABORTING, with the abort
+       ending in the check cycle or the next, puts the context in ERROR,
+       because the refusal reaches ``slx_ring`` two cycles later.
+     - medium
+     - ``slx_regs`` sends the ring no refusal for a check that saw
+       ABORTING and sets the error bit from a pulse of its own.
+     - Top test ``abort_pointer_race``.
+   * - 37
+     - The assertion DispSeqOrder of ``slx_ring`` fires on legal input,
+       because descriptors of the record path take a completion slot
+       without a dispatch.
+     - low
+     - The assertion checks each dispatch and each record-path entry
+       against the oldest open slot of its context.
+     - Top tests ``cq_two_bad`` and ``halted_abort``, and the record-path
+       cases of ``unit_ring``.
