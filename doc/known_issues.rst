@@ -67,6 +67,9 @@ the shift, zero-detect, algebra, ``ctl_upset``, bounded ordering and
   It is loose by design and is not proved. The abort tests end far inside
   it (the README gives the lengths and bounds), so its terms are checked
   only for being large enough.
+  The cancel of a staged job waits for that job's operand reads, and the
+  terms were not worked out again for this wait. The aborts of ``make
+  test`` took at most 100 cycles against bounds of 8,722 cycles and more.
 - In the top-level builds AbortEnds counts the cycles in which the ring
   holds the context in ABORTING, with ``L`` as seen so far. The cycles from
   the accepted abort write to ABORTING, and from its end to the register
