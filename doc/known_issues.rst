@@ -163,5 +163,6 @@ Weaknesses
   short results written before the long job's record.
 - ``duplicates`` lists same-shape runs in port lists, instance connections,
   case tables and testbench declarations, among them the decoder outputs
-  that ``slx_seq`` passes through from ``slx_seq_decode``. They are left as
-  they are.
+  that ``slx_seq`` passes through from ``slx_seq_decode`` and the directed
+  abort cases of ``unit_stage``, which differ in their order of aborts. They
+  are left as they are.
