@@ -146,7 +146,8 @@ size only the reorder RAM of `slx_cpl` (32 x 129 bits) is mapped, to three
 for simulation are in `dv/macro/`.
 
 `make pnr` ends with the synthesized `slx_top` at W = 128 in Icarus
-(`dv/gate/tb_slx_gate.sv`). The first run starts every flop at X and checks
+(`dv/gate/tb_slx_gate.sv`). Every gate-level run synthesizes the RTL under
+test into `build/gate/` first. The first run starts every flop at X and checks
 that every control output is known through reset, the clearing sweep and the
 configuration writes. Two more runs give each flop without reset a random
 power-up value (`dv/gate/slx_gate_flop.v`) and run one XGCD job, whose record
