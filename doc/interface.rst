@@ -895,8 +895,9 @@ context.
   slot. A job whose result is being written completes with its real status.
 - A fetched descriptor of the context goes to the record path at once as
   ABORTED. A job that is staged and not yet taken by its core ends as
-  ABORTED at once, whatever the core is running, and its slot is cleared if
-  the job is secret and is then freed. A job in a core is stopped within 8
+  ABORTED once every operand read it has issued is answered, whatever the
+  core is running, and its slot is cleared if the job is secret and is then
+  freed. A job in a core is stopped within 8
   cycles, and a secret one then spends ``Z_core`` cycles on zeroization
   before its result is handed over. A core halted by debug stops a job of
   the context in the same way.
