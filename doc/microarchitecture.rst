@@ -264,7 +264,7 @@ slx_stage
    output logic                        secret_o,         // a slot holds a secret job
    input  logic                        disp_valid_i,
    input  slx_job_t                    disp_job_i,
-   output logic                        disp_ready_o,     // a slot is free
+   output logic                        disp_ready_o,     // sweep done and a slot free
    input  logic            [NX-1:0]    abort_i,
    // untaken jobs of an aborting context, to slx_ring
    output logic                        cancel_valid_o,   // flop
@@ -279,7 +279,7 @@ slx_stage
    input  logic                        key_grant_i,      // same cycle, no hold
    input  logic            [3:0]       key_grant_id_i,
    input  logic                        key_word_valid_i,
-   output logic                        key_word_ready_o, // low while a read beat arrives
+   output logic                        key_word_ready_o, // low while a beat for this client arrives
    input  logic                        key_word_slot_i,
    input  logic                        key_word_operand_i,
    input  logic            [5:0]       key_word_index_i,
@@ -293,7 +293,7 @@ slx_stage
    input  logic                        rd_beat_valid_i,  // filter on client
    input  dma_rd_beat_t                rd_beat_i,
    // core side
-   output logic                        job_valid_o,      // oldest full slot
+   output logic                        job_valid_o,      // oldest untaken slot is ready
    output slx_staged_t                 job_o,
    input  logic                        job_take_i,
    input  logic                        word_start_i,     // stream the taken slot
@@ -306,55 +306,71 @@ slx_stage
 The stage has two slots, and it is built from three units:
 
 - ``slx_stage_slots`` holds the slot states, the job tokens, the operand
-  statistics, the read and key requests and the cancel register.
+  statistics, the read and key requests with the reads in flight, and the
+  cancel registers.
 - ``slx_stage_intake`` holds the intake register for read beats and key
   words, and the bit scan (``slx_stage_scan``) one cycle behind it.
 - ``slx_stage_store`` holds the four banks of each slot, the post-reset
   sweep and the word stream with its funnel shift.
 
-A staged job is offered once both operands have arrived, or at once when a
-read error or a key error ends it (``op_status`` then says so). Slots are
-offered in dispatch order. On ``word_start_i`` the slot streams
-``slx_operand_words(w)`` words on consecutive cycles, after a latency of at
-most four cycles. Word ``i`` holds bits ``64*i`` to ``64*i + 63`` of ``a0``
-and ``b0`` after the strip and the swap. A stream may be restarted for a
-rerun.
+A staged job is offered once both operands have arrived. A job ended by a
+read error is offered once the slot has no operand read in flight, and one
+ended by a key error at once (``op_status`` says which). A read is in flight
+from the cycle its request is loaded into the request register until its
+last beat has passed the intake register, so a job ended by a read error is
+offered in the third cycle after that beat is on ``rd_beat_i`` at the
+earliest. Slots are offered in dispatch order. On ``word_start_i`` the slot
+streams ``slx_operand_words(w)`` words on consecutive cycles, the first in
+the third cycle after ``word_start_i``. Word ``i`` holds bits ``64*i`` to
+``64*i + 63`` of ``a0`` and ``b0`` after the strip and the swap. A stream
+may be restarted for a rerun.
 
 A secret job makes no operand read. Its slot asks ``slx_key`` for an ID and
 then takes key words, which enter through the same intake register as read
-beats. A read beat has no ready, so it wins that register and the key word
-waits a cycle. A key word fills one 64-bit half of a beat row, and the final
+beats. A read beat has no ready, so it wins that register, and a key word is
+held (``key_word_ready_o`` low) in every cycle in which a read beat for this
+stage arrives. A key word fills one 64-bit half of a beat row, and the final
 word of an operand with an odd word count also clears the upper half, which
 the funnel shift reads. The request register is loaded from the next slot
 state, so a slot asks from the second cycle after its dispatch and stops in
-the cycle after its grant. Only ``key_req_valid_o`` sees ``abort_i``: it is
-masked by the abort of the registered context, so ``slx_key`` never grants
-an ID to an aborting context. The fields do not depend on ``abort_i``.
+the cycle after its grant. Only ``key_req_valid_o`` sees ``abort_i`` in the
+same cycle. It is masked by the abort of the registered context, so
+``slx_key`` never grants an ID to an aborting context. The other request
+outputs are flops.
 
 Each slot has its own four banks. When the core releases a secret slot, the
 slot clears one row of every bank per cycle for ``ceil(W/128)`` cycles,
 then reads row 0 back so that no bank output register keeps a secret word,
-and clears its trailing-zero, bit-length, power and swap registers. It is
-free again after ``ceil(W/128) + 1`` cycles. The other slot fills and streams
-meanwhile. The intake, scan and word output registers return to zero in
-every cycle that carries no beat or word.
+and clears its trailing-zero, highest-bit, bit-length, power and swap
+registers. The clearing takes ``ceil(W/128) + 1`` cycles from the cycle
+after ``release_i``, and the slot is free in the next cycle. The other slot
+fills and streams meanwhile. The intake register, the bit positions found
+by the scan and the word output registers return to zero in every cycle
+that carries no beat or word. The scan's slot, operand, beat index and
+flags keep the values of the last beat.
 
 Abort of a staged job
 ^^^^^^^^^^^^^^^^^^^^^
 
-A slot that is loading, finishing or offered when ``abort_i`` of its
-context is high becomes dead in the next cycle, unless the core takes it in
-that same cycle. The core then ends the job itself.
+A slot that holds a job the core has not taken (loading, finishing or
+ready) when ``abort_i`` of its context is high becomes dead in the next
+cycle, unless the core takes it in that same cycle. The core then ends the
+job itself.
 
-- A dead slot is never offered, taken or streamed, and it makes no further
-  read or key request. ``job_valid_o`` can therefore fall without
-  ``job_take_i``, and only in this case.
+- A dead slot is never offered, taken or streamed, and it loads no further
+  read or key request. A read request already in the request register is
+  still issued. The offer can therefore be withdrawn without
+  ``job_take_i``, and only in this case. ``job_valid_o`` then falls, or
+  ``job_o`` changes to the job of the other slot when that slot is ready.
 - The job leaves through ``cancel_valid_o`` with its token unchanged except
   ``status = ST_ABORTED``. The token keeps ``key_valid`` and ``key_id`` when
   an ID was granted. Cancels leave one at a time in the order of the
   aborts, and the older slot first when both die in one cycle.
-  ``cancel_valid_o`` rises in the cycle after the abort, or after the
-  previous cancel is accepted, and the cancel holds until ``cancel_ready_i``.
+  ``cancel_valid_o`` rises in the cycle after the abort, or after the previous
+  cancel is accepted, but not before the second cycle after the last beat of
+  every read that the slot issued is on ``rd_beat_i``. A cancel that waits
+  for its reads holds back the cancel of the other slot. The cancel holds
+  until ``cancel_ready_i``.
 - A dead secret slot is cleared as after a release, starting in the cycle
   after the abort.
 - The slot is free once its cancel has been accepted, its clearing is done
@@ -364,8 +380,9 @@ that same cycle. The core then ends the job itself.
   its later words by ID.
 
 The slot asserts that a dead slot is never offered, taken or streamed, that
-each dead slot sends exactly one cancel before it is free, and that a key
-word only reaches a loading secret slot.
+each dead slot sends exactly one cancel before it is free, that neither an
+offer nor a cancel is raised while the slot has a read in flight, and that
+a key word only reaches a loading secret slot.
 
 slx_core
 ~~~~~~~~
