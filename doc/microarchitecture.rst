@@ -86,12 +86,12 @@ slx_regs
    output axil_rsp_t                   axil_rsp_o,
    output slx_ctx_cfg_t    [NX-1:0]    cfg_o,
    input  slx_ctx_status_t [NX-1:0]    status_i,
-   output logic            [NX-1:0]    abort_o,        // pulse, accepted abort write
-   output logic            [NX-1:0]    bad_pointer_o,  // pulse, refused doorbell or head whose check did not see ABORTING
+   output logic            [NX-1:0]    abort_o,        // pulse, accepted abort write to an ACTIVE or ERROR context
+   output logic            [NX-1:0]    bad_pointer_o,  // pulse, refused full-strobe SQ_TAIL or CQ_HEAD write, check not ABORTING
    input  logic            [NX-1:0]    irq_done_i,     // pulse per completion interrupt event
-   input  logic            [NX-1:0]    irq_error_i,    // pulse per context error
+   input  logic            [NX-1:0]    irq_error_i,    // pulse per record write answered with an error
    input  logic                        count_done_i,   // pulse per record posted
-   input  logic                        count_error_i,  // pulse per record with status not DONE
+   input  logic                        count_error_i,  // pulse per posted record with status not DONE
    input  logic                        count_fault_i,
    input  logic                        count_rerun_i,
    input  logic            [NC-1:0]    core_busy_i,
@@ -118,6 +118,20 @@ therefore register the result of the check and perform these writes one
 cycle later, from the registered result. DBG_CTRL writes take the same extra
 cycle for the halt rule.
 
+We check the form of the pointer value (index range and the fill or head
+rule) apart from the context state, because a well-formed write that is
+refused only because its context is aborting is not an error. Every other
+refused pointer write with all strobes set is an error, a malformed one
+also during ABORTING.
+Whether the check saw ABORTING is registered with its result.
+
+An SQ_TAIL or CQ_HEAD write with all strobes set that is refused as an error
+raises a pulse inside ``slx_regs`` in the cycle after it is performed. The
+pulse sets the error bit unless the context is in ERROR in that cycle.
+``bad_pointer_o`` pulses in the same cycle, but not after a check that saw
+ABORTING. The abort can end between the check and the pulse, and a pulse
+to ``slx_ring`` would then move the context from ACTIVE to ERROR.
+
 The busy flag of a core is a decode of the ``slx_seq`` state and arrives
 late, so ``slx_regs`` registers it before the 32-bit busy counter. The
 counter therefore runs one cycle behind the core.
@@ -128,20 +142,13 @@ counter therefore runs one cycle behind the core.
   the write and read paths share.
 - ``slx_regs_ctx`` holds the context registers, the doorbell, completion-head
   and context-control checks with the registered pointer check, and the
-  abort and bad-pointer pulses. It also selects the configuration and status
-  of the context that a read addresses.
+  abort, bad-pointer and error pulses. It also selects the configuration and
+  status of the context that a read addresses.
 - ``slx_regs_dbg`` holds the debug selection registers, the halt and step
   bits of each core, the view of the selected core and the halts that
   ``slx_ring`` sees.
 - The top level keeps the AXI4-Lite channels, the global registers, the
   counters and the read multiplexer.
-
-The split changed no behaviour. Yosys proved the split ``slx_regs``
-equivalent to the single module it replaced (flattened, ``equiv_make``,
-``equiv_simple -seq 2``, ``equiv_induct``, ``equiv_status -assert``) at
-W = 128 with one core and eight contexts, the ``make pnr`` parameters, and
-again at W = 256 with two cores and eight contexts. The proof is not part
-of any make target.
 
 slx_ring
 ~~~~~~~~
