@@ -35,7 +35,8 @@ weighted context pick and the target core in ``slx_ring``.
 
 Handshakes are valid/ready unless a port says it has no ready. A transfer
 happens in a cycle where both are high. Valid never waits for ready, and
-valid and payload are held until the transfer.
+valid and payload are held until the transfer, except where a unit below
+lets an abort or a deadline withdraw an offer.
 
 Job flow
 --------
@@ -225,10 +226,12 @@ stages by round-robin over ``1 + NC`` sources. A cancel carries an untaken
 staged job of an aborting context, and its record reaches ``slx_cpl`` like
 any other error-path job. Sequence numbers put it in order there.
 
-An abort is therefore held up only by the context's own work: its descriptor
-reads in flight, a job of it in a core, its records and result packets, and
-the shared DMA and completion queues, whose share is counted in the abort
-bound of the interface specification.
+An abort is therefore held up by the context's own work: its descriptor
+reads in flight, the operand reads of its staged jobs, a job of it in a
+core, and its records and result packets. It also waits for the shared DMA
+and completion queues. A stage sends its cancels in the order of the
+aborts, so a cancel can also wait for the operand reads of the other slot
+when that slot died earlier for another context.
 
 slx_dma
 ~~~~~~~
@@ -432,7 +435,7 @@ field is ``slx_field_bytes(w)/8`` words of two's complement, sign-extended.
 ``write_data`` set when the words go to memory or the key port (DONE,
 NOT_INVERTIBLE, and the zeroed fields of a constant-time operand error).
 ``slx_result_t.status`` is the job's final status. The core releases the
-stage slot before or in the cycle of the ``res_done`` transfer.
+stage slot in the cycle of the ``res_done`` transfer.
 
 slx_cpl
 ~~~~~~~
@@ -682,9 +685,10 @@ waits for the word to be taken.
 The deadline counts from the first word, so a packet longer than KEY_TIMEOUT
 words is cut even when the key manager takes a word in every cycle.
 
-The stage never requests an ID for a slot whose context is being aborted in
-that cycle, which ``slx_key`` asserts. ``slx_ring`` does not dispatch any
-job to a core whose ``core_halted_i`` bit is set.
+The stage raises no key request for a slot whose context is aborting in that
+cycle, and ``slx_key`` asserts that it grants no ID to an aborting context.
+``slx_ring`` does not dispatch any job to a core whose ``core_halted_i`` bit
+is set.
 
 Reduction core
 --------------
