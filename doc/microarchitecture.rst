@@ -989,54 +989,10 @@ from its own Q through the enable mux back to D has only +2 to +4 ps of hold
 slack under the 50 ps clock uncertainty. The buffer count therefore follows
 the number of enabled flops in FIFO, RAM and job storage.
 
-These units have been laid out to every net routed with no router violation
-and no negative slack at either corner, each with ``scripts/pnr.sh UNIT``:
-
-=============  ========  =========  ========  =======  ========  =======
-Unit           Size      Instances  Setup WC  Hold BC  Setup BC  Hold WC
-=============  ========  =========  ========  =======  ========  =======
-``slx_key``    one core      7,058     +38.2     +2.2    +363.6    +24.9
-``slx_dma``    one core     30,628    +249.4     +4.1    +449.8    +24.0
-``slx_ctl``    W = 64        5,905     +27.9     +7.0    +492.4    +24.0
-``slx_seq``    W = 64       22,079    +212.7     +1.0    +431.8    +29.8
-``slx_dbg``    W = 64        5,449    +439.4     +0.5    +544.4    +35.7
-``slx_ring``   W = 128      78,405    +124.8     +2.6    +368.0    +27.7
-``slx_stage``  W = 128      51,126    +181.3     +1.4    +409.3    +13.4
-``slx_red``    W = 64      109,060    +321.1     +3.5    +707.4    +19.8
-``slx_cpa``    W = 64       49,469    +141.4     +8.0    +367.7    +41.9
-``slx_regs``   W = 128      51,525     +26.2     +4.6    +645.0    +30.3
-``slx_chk``    W = 64       85,045     +32.2     +3.1    +617.4    +29.2
-``slx_cpl``    W = 128     142,118     +75.0     +1.2    +629.2    +26.5
-=============  ========  =========  ========  =======  ========  =======
-
-Slacks are in picoseconds, and the instances include the tap, fill and hold
-buffer cells. Every row was laid out on the final RTL and flow
-configuration, with the six cell families left out. ``slx_key``,
+Each unit is laid out with ``scripts/pnr.sh UNIT``, and the README's layout
+table gives the instances and slacks of every unit at WC and BC. ``slx_key``,
 ``slx_ctl``, ``slx_seq`` and ``slx_dbg`` are placed at 45% utilization with
 a placement density of 0.55, the other units at 30% and 0.40.
-
-- ``slx_cpl`` (W = 128) is the largest run. Its detailed routing peaks at
-  18.3 GB with six threads, and a run from the placement takes about 45
-  minutes. Two runs ended short of hold at BC, at -19.9 ps on a data pin of
-  a reorder RAM macro and then, after the macro clock pin repair above, at
-  -0.5 ps on an input path from ``res_wr_data_i``. With the 10 ps hold
-  margin the third run closed at +1.2 ps.
-- ``slx_red`` (39,903 cells from the flow's synthesis) needs about 14.8 GB
-  in detailed routing, which took 28 minutes on eight threads with 8,567,
-  760, 322, 10 and 0 violations per pass. With every cell allowed its first
-  pass had left 12,729 violations, and the repair passes had not converged
-  after 2 hours 24 minutes.
-- ``slx_chk`` (29,866 cells) at 30% utilization took 25 minutes on six
-  threads and 11.8 GB, with 5,628, 490, 183, 7 and 0 violations per pass,
-  where at 45% its first pass had left 7,268. Its setup slack at WC was
-  +0.05 ps after global routing and +32.2 ps at signoff.
-- ``slx_ring`` took 39 minutes on five threads and 10.5 GB, ``slx_stage`` 26
-  minutes on four threads and 6.9 GB, as did ``slx_cpa`` in 7.0 GB,
-  ``slx_dma`` 20 minutes on three threads and 4.3 GB, and ``slx_key`` and
-  ``slx_dbg`` 15 and 17 minutes on one thread in 1.3 GB each.
-- ``slx_dma`` ended 3.4 ps short of hold at BC with the 5 ps margin, on an
-  input path from ``wr_data_i`` into the write data FIFO, and closed with
-  10 ps.
 
 ``make pnr`` ends with the synthesized ``slx_top`` at W = 128 in Icarus
 (``scripts/gate.sh``). From X, every control output is known through reset,
