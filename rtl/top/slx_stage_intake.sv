@@ -167,10 +167,18 @@ module slx_stage_intake
     end
   end
 
+  // Every field returns to zero between beats, so no flag of a secret word stays behind.
   always_ff @(posedge clk_i) begin
     if (!beat_valid_q) begin
-      stat_low_q  <= '0;
+      stat_slot_q <= 1'b0;
+      stat_operand_q <= 1'b0;
+      stat_index_q <= '0;
+      stat_nonzero_q <= 1'b0;
+      stat_low_q <= '0;
       stat_high_q <= '0;
+      stat_range_q <= 1'b0;
+      stat_error_q <= 1'b0;
+      stat_last_q <= 1'b0;
     end else begin
       stat_slot_q <= beat_q.slot;
       stat_operand_q <= beat_q.operand;

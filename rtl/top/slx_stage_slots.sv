@@ -290,37 +290,40 @@ module slx_stage_slots
   assign key_grant = key_grant_i && key_req_valid_o;
 
   // CANCEL
-  // Cancels leave in the order of the aborts, the older slot first when both
-  // die together. The choice is registered and holds until the ring takes it.
-  // A chosen cancel is offered only once its slot has no read in flight,
-  // because the record that it becomes frees the operand buffers.
+  // A dead slot's cancel is offered once the slot has no read in flight,
+  // because the record that it becomes frees the operand buffers. A slot that
+  // waits for its reads does not hold up the other, except that two slots of
+  // one context leave oldest first. An offered cancel holds until the ring takes it.
   logic cancel_accept;
+  logic cancel_hold;
+  logic same_ctx;
+  logic [Slots-1:0] cancel_open;
   logic cancel_pick;
-  logic cancel_chosen_d, cancel_chosen_q;
+  logic cancel_valid_d, cancel_valid_q;
   logic cancel_slot_d, cancel_slot_q;
-  logic cancel_valid_q;
 
   assign cancel_accept = cancel_valid_q && cancel_ready_i;
-  assign cancel_pick   = (cancel_d[0] && cancel_d[1]) ? older_d : cancel_d[1];
+  assign cancel_hold = cancel_valid_q && !cancel_ready_i;
+  assign same_ctx = (slot_job_q[0].ctx == slot_job_q[1].ctx);
 
   always_comb begin
-    cancel_chosen_d = cancel_chosen_q;
-    cancel_slot_d   = cancel_slot_q;
-    if (!cancel_chosen_q || cancel_accept) begin
-      cancel_chosen_d = |cancel_d;
-      cancel_slot_d   = cancel_pick;
+    for (int s = 0; s < Slots; s++) begin
+      cancel_open[s] = cancel_d[s] && !(|inflight_d[s]) &&
+                       !(cancel_d[1-s] && same_ctx && older_d == 1'(1 - s));
     end
   end
 
+  assign cancel_pick = (cancel_open[0] && cancel_open[1]) ? older_d : cancel_open[1];
+  assign cancel_valid_d = cancel_hold || (|cancel_open);
+  assign cancel_slot_d = cancel_hold ? cancel_slot_q : cancel_pick;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cancel_chosen_q <= 1'b0;
-      cancel_slot_q   <= 1'b0;
-      cancel_valid_q  <= 1'b0;
+      cancel_slot_q  <= 1'b0;
+      cancel_valid_q <= 1'b0;
     end else begin
-      cancel_chosen_q <= cancel_chosen_d;
-      cancel_slot_q   <= cancel_slot_d;
-      cancel_valid_q  <= cancel_chosen_d && !(|inflight_d[cancel_slot_d]);
+      cancel_slot_q  <= cancel_slot_d;
+      cancel_valid_q <= cancel_valid_d;
     end
   end
 
@@ -418,6 +421,8 @@ module slx_stage_slots
           end
         end
         SLOT_ZERO: begin
+          nonzero_d[s] = '0;
+          range_d[s]   = '0;
           if (zero_count_q[s] == ZeroBits'(BeatsMax)) begin
             slot_state_d[s] = (|inflight_q[s] || cancel_q[s]) ? SLOT_DRAIN : SLOT_FREE;
           end

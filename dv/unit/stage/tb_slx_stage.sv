@@ -13,6 +13,7 @@ module tb_slx_stage
   localparam int unsigned ImageBits = 128 * BeatsMax;
   localparam int unsigned Depth = 2 * BeatsMax;  // words in each staging bank
   localparam int unsigned Latency = 3;  // word_start_i to the first word
+  localparam int unsigned CancelSlack = 3;  // cycles from the last answered read to the cancel
   localparam int unsigned MaxJobs = Jobs + 64;
   localparam longint TimeoutCycles = 2000 * Jobs + 10000;
   localparam int unsigned ResetAtJob = Jobs / 2;
@@ -407,6 +408,8 @@ module tb_slx_stage
   int aborts_with_reads = 0;
 
   int cancel_expect[$];
+  int cancel_wait[int];  // cycles free to go without a cancel offered
+  int cancel_wait_max = 0;
   int cancels = 0;
   int secret_cancels = 0;
   int cancel_stalls = 0;
@@ -535,6 +538,23 @@ module tb_slx_stage
     end
     return dut.u_slots.power_q[s] == '0 && !dut.u_slots.swap_q[s] &&
         dut.u_slots.bitlen_a_q[s] == '0 && dut.u_slots.bitlen_b_q[s] == '0;
+  endfunction
+
+  // Flags and positions that the scan and the stream derive from the words:
+  // the slot's own flags, the scan results register unless it holds a beat
+  // of the other slot, and the stream registers unless a stream is running.
+  function automatic bit scan_clean(input int s);
+    if (dut.u_slots.nonzero_q[s] != '0 || dut.u_slots.range_q[s] != '0) return 0;
+    if (!dut.u_intake.stat_valid_q || dut.u_intake.stat_slot_q == 1'(s)) begin
+      if (dut.u_intake.stat_nonzero_q || dut.u_intake.stat_range_q) return 0;
+      if (dut.u_intake.stat_low_q != '0 || dut.u_intake.stat_high_q != '0) return 0;
+    end
+    if (!dut.u_store.stream_active_q && !dut.u_store.fetch_valid_q) begin
+      if (dut.u_store.stream_offset_q != '0 || dut.u_store.stream_shift_q != '0) return 0;
+      if (dut.u_store.stream_swap_q || dut.u_store.fetch_swap_q) return 0;
+      if (dut.u_store.fetch_shift_q != '0) return 0;
+    end
+    return 1;
   endfunction
 
   function automatic void check_offer(input int id);
@@ -695,6 +715,7 @@ module tb_slx_stage
       end
       staged_order.delete();
       cancel_expect.delete();
+      cancel_wait.delete();
       key_open.delete();
       for (int s = 0; s < 2; s++) begin
         prev_state[s] = 0;
@@ -762,6 +783,8 @@ module tb_slx_stage
         dead  = dut.u_slots.dead_q[s];
         if (prev_state[s] == 6 && state != 6) begin
           check(slot_clean(s), $sformatf("slot %0d not clear after its zeroization", s));
+          check(scan_clean(s), $sformatf("scan results of slot %0d kept after its zeroization",
+                                         s));
           zero_checks++;
           if (prev_dead[s]) dead_zero_checks++;
         end
@@ -778,19 +801,41 @@ module tb_slx_stage
         slot_was_dead[dut.u_slots.disp_slot] = 1'b0;
       end
 
-      // cancels come once per aborted staged job, in the order of the aborts,
-      // and only once every read of the job has been answered
+      // Cancels come once per aborted staged job, oldest first within a
+      // context, and only once every read of the job has been answered. A
+      // cancel free to go is offered within CancelSlack cycles, whatever the
+      // reads of other contexts do.
       if (cancel_valid) begin
         check(open_reads(int'(cancel_job.tag)) == 0, $sformatf(
               "cancel of job %0d with reads open", cancel_job.tag));
       end
+      foreach (cancel_expect[i]) begin
+        bit free;
+        id = cancel_expect[i];
+        free = (open_reads(id) == 0);
+        for (int j = 0; j < i; j++) begin
+          if (job_token[cancel_expect[j]].ctx == job_token[id].ctx) free = 1'b0;
+        end
+        cancel_wait[id] = (free && !cancel_valid) ? cancel_wait[id] + 1 : 0;
+        if (cancel_wait[id] > cancel_wait_max) cancel_wait_max = cancel_wait[id];
+        check(cancel_wait[id] <= CancelSlack, $sformatf(
+              "cancel of job %0d held back with its reads answered", id));
+      end
       if (cancel_valid && cancel_ready) begin
         slx_job_t expect_job;
+        int at;
         id = int'(cancel_job.tag);
-        check(cancel_expect.size() != 0 && cancel_expect[0] == id, $sformatf(
-              "cancel of job %0d not expected", id));
-        if (cancel_expect.size() != 0 && cancel_expect[0] == id) begin
-          void'(cancel_expect.pop_front());
+        at = -1;
+        foreach (cancel_expect[i]) begin
+          if (at < 0 && cancel_expect[i] == id) at = i;
+        end
+        check(at >= 0, $sformatf("cancel of job %0d not expected", id));
+        if (at >= 0) begin
+          for (int j = 0; j < at; j++) begin
+            check(job_token[cancel_expect[j]].ctx != job_token[id].ctx, $sformatf(
+                  "cancel of job %0d ahead of an older job of its context", id));
+          end
+          cancel_expect.delete(at);
           expect_job = job_token[id];
           expect_job.status = ST_ABORTED;
           check(cancel_job == expect_job, $sformatf("cancel of job %0d carries other fields", id));
@@ -1238,33 +1283,52 @@ module tb_slx_stage
           "abort pair case: cancel not after the last beat");
   endtask
 
-  // Aborts of two contexts in turn. The younger slot dies first with its reads
-  // outstanding, then the older secret slot, which has none. The cancels keep
-  // the order of the aborts.
-  task automatic case_abort_turns();
-    int older;
-    int younger;
-    older = directed_job(3, 1'b1);
-    younger = directed_job(0, 1'b0);
+  // Aborts of two contexts in turn. The slot of context 0 dies first with
+  // both reads outstanding, then the secret slot of context 3, which has
+  // issued none. The second cancel must not wait for the reads of the first.
+  // With older_reads set the slot with the reads is the older one.
+  task automatic case_abort_turns(input bit older_reads);
+    int reader;
+    int waiter;
+    longint abort_cycle;
+    if (older_reads) begin
+      reader = directed_job(0, 1'b0);
+      waiter = directed_job(3, 1'b1);
+    end else begin
+      waiter = directed_job(3, 1'b1);
+      reader = directed_job(0, 1'b0);
+    end
     accept_credit = 2;
     beat_credit = 0;
     cancel_order.delete();
-    directed_dispatch(older);
-    directed_dispatch(younger);
-    wait_requests(younger, 2);
+    if (older_reads) begin
+      directed_dispatch(reader);
+      wait_requests(reader, 2);
+      directed_dispatch(waiter);
+    end else begin
+      directed_dispatch(waiter);
+      directed_dispatch(reader);
+      wait_requests(reader, 2);
+    end
+    repeat (4) @(negedge clk);
 
     abort_context(0);
     repeat (5) @(negedge clk);
+    abort_cycle = cycle;
     abort_context(3);
     repeat (HoldCycles) @(negedge clk);
-    check(cancel_order.size() == 0, "abort turns case: cancel with reads open");
+    check(cancel_order.size() == 1 && cancel_order[0] == waiter, $sformatf(
+          "abort turns case %0d: cancel of context 3 held back by the reads of context 0",
+          older_reads));
+    check(cancel_at.exists(waiter) && cancel_at[waiter] <= abort_cycle + 2 * CancelSlack,
+          $sformatf("abort turns case %0d: cancel of context 3 late", older_reads));
 
     beat_credit = 2 * BeatsMax;
     wait_cancels(2);
-    check(cancel_order.size() == 2 && cancel_order[0] == younger && cancel_order[1] == older,
-          "abort turns case: cancels not in the order of the aborts");
-    check(cancel_at.exists(younger) && cancel_at[younger] > last_beat_at[younger],
-          "abort turns case: cancel not after the last beat");
+    check(cancel_order.size() == 2 && cancel_order[1] == reader, $sformatf(
+          "abort turns case %0d: cancel of context 0 missing", older_reads));
+    check(cancel_at.exists(reader) && cancel_at[reader] > last_beat_at[reader], $sformatf(
+          "abort turns case %0d: cancel not after the last beat", older_reads));
   endtask
 
   task automatic run_directed();
@@ -1280,7 +1344,8 @@ module tb_slx_stage
     case_read_error(1'b1);
     case_abort_reads();
     case_abort_pair();
-    case_abort_turns();
+    case_abort_turns(1'b1);
+    case_abort_turns(1'b0);
 
     repeat (20) @(negedge clk);
     check(
@@ -1357,6 +1422,7 @@ module tb_slx_stage
              error_beats, errors_before_last, foreign_beats);
     $display("%0d aborts with reads open, %0d take with release, %0d start with take",
              aborts_with_reads, same_cycle_takes, start_with_take);
+    $display("longest wait of a cancel free to go: %0d cycles", cancel_wait_max);
     $display("kinds: %p", kind_count);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_slx_stage failed");
