@@ -358,7 +358,7 @@ columns.
        is answered, or before the read reaches AR.
      - high
      - ``slx_stage`` offers a READ_ERROR job and raises a cancel only once
-       the slot has no read in flight. The cancel order is kept.
+       the slot has no read in flight.
      - Top tests ``read_error_drain`` and ``abort_reads``, the record read
        rule of the memory model in every top test, and the directed cases
        of ``unit_stage``.
@@ -391,3 +391,26 @@ columns.
        against the oldest open slot of its context.
      - Top tests ``cq_two_bad`` and ``halted_abort``, and the record-path
        cases of ``unit_ring``.
+   * - 38
+     - Context 0's staged job is aborted with its operand reads outstanding,
+       and then context 1's secret job in the other slot of the same stage,
+       which has issued no read. Context 1's cancel, and so its abort,
+       waited for the last beat of context 0's reads, because a stage sent
+       its cancels in the order of the aborts.
+     - medium
+     - A dead slot's cancel is offered once its own slot has no read in
+       flight. Only two slots of one context keep their order, oldest first.
+     - ``unit_stage``: the two-context abort case with either slot holding
+       the reads, and the bound on the wait of every cancel free to go.
+   * - 39
+     - After a secret job, the scan results register of ``slx_stage_intake``
+       kept the nonzero flag of the job's final key word until the next
+       beat, and the range flag when that word had bits above w. The slot's
+       own nonzero and range flags and the stream's power and swap were also
+       kept.
+     - medium
+     - Every field of the scan results register returns to zero in a cycle
+       without a beat, the slot clears its flags during its clearing, and
+       the stream's power and swap return to zero at the end of the stream.
+     - ``unit_stage`` check of the scan and stream registers after every
+       slot clearing.

@@ -68,11 +68,7 @@ the shift, zero-detect, algebra, ``ctl_upset``, bounded ordering and
   it (the README gives the lengths and bounds), so its terms are checked
   only for being large enough.
   The cancel of a staged job waits for that job's operand reads, and the
-  terms were not worked out again for this wait. A stage sends its cancels
-  in the order of the aborts, so a cancel can also wait for the operand
-  reads of the other slot when that slot died earlier for another context.
-  The specification says that nothing else of another context enters the
-  bound, and this wait is not counted there. The aborts of ``make
+  terms were not worked out again for this wait. The aborts of ``make
   test`` took at most 100 cycles against bounds of 8,722 cycles and more.
 - In the top-level builds AbortEnds counts the cycles in which the ring
   holds the context in ABORTING, with ``L`` as seen so far. The cycles from
@@ -163,14 +159,6 @@ Weaknesses
 - A record of an aborting context taken for posting before its packet is
   cut reads DONE, although the key manager never receives the result. The
   interface specification allows DONE and KEY_ERROR there.
-- The scan results register of ``slx_stage_intake`` keeps the slot, operand,
-  beat index and the nonzero, range, error and last flags of the last beat
-  until the next one. After a secret job the nonzero and range flags come
-  from its final key word. Only the bit positions of the scan are cleared,
-  although the zeroization rule of the specification covers every unit
-  that held a secret job's values. The flags are read only in a cycle with
-  a new scan result and never reach the AXI master or the register port.
-  No test reads them.
 - ``reorder`` cannot see which core takes which job, and counts only the
   short results written before the long job's record.
 - ``duplicates`` lists same-shape runs in port lists, instance connections,

@@ -229,9 +229,7 @@ any other error-path job. Sequence numbers put it in order there.
 An abort is therefore held up by the context's own work: its descriptor
 reads in flight, the operand reads of its staged jobs, a job of it in a
 core, and its records and result packets. It also waits for the shared DMA
-and completion queues. A stage sends its cancels in the order of the
-aborts, so a cancel can also wait for the operand reads of the other slot
-when that slot died earlier for another context.
+and completion queues.
 
 slx_dma
 ~~~~~~~
@@ -351,13 +349,15 @@ outputs are flops.
 Each slot has its own four banks. When the core releases a secret slot, the
 slot clears one row of every bank per cycle for ``ceil(W/128)`` cycles,
 then reads row 0 back so that no bank output register keeps a secret word,
-and clears its trailing-zero, highest-bit, bit-length, power and swap
-registers. The clearing takes ``ceil(W/128) + 1`` cycles from the cycle
-after ``release_i``, and the slot is free in the next cycle. The other slot
-fills and streams meanwhile. The intake register, the bit positions found
-by the scan and the word output registers return to zero in every cycle
-that carries no beat or word. The scan's slot, operand, beat index and
-flags keep the values of the last beat.
+and clears its nonzero, range, trailing-zero, highest-bit, bit-length, power
+and swap registers. The clearing takes ``ceil(W/128) + 1`` cycles from the
+cycle after ``release_i``, and the slot is free in the next cycle. The other
+slot fills and streams meanwhile.
+
+The intake register and the scan results register return to zero, every
+field included, in every cycle that carries no beat. The word output
+registers, and the offset, shift and swap that a stream takes from the
+power and swap of its slot, return to zero at the end of each stream.
 
 Abort of a staged job
 ^^^^^^^^^^^^^^^^^^^^^
@@ -374,13 +374,17 @@ job itself.
   ``job_o`` changes to the job of the other slot when that slot is ready.
 - The job leaves through ``cancel_valid_o`` with its token unchanged except
   ``status = ST_ABORTED``. The token keeps ``key_valid`` and ``key_id`` when
-  an ID was granted. Cancels leave one at a time in the order of the
-  aborts, and the older slot first when both die in one cycle.
-  ``cancel_valid_o`` rises in the cycle after the abort, or after the previous
-  cancel is accepted, but not before the second cycle after the last beat of
-  every read that the slot issued is on ``rd_beat_i``. A cancel that waits
-  for its reads holds back the cancel of the other slot. The cancel holds
-  until ``cancel_ready_i``.
+  an ID was granted. The cancel is offered once the slot has no read in
+  flight, in the cycle after the abort at the earliest, and not before the
+  second cycle after the last beat of every read that the slot issued is
+  on ``rd_beat_i``.
+- A slot that waits for its reads does not hold back the cancel of the
+  other slot, except that two dead slots of one context leave oldest first.
+  The younger one is then offered in the cycle after the older one's cancel
+  is accepted at the earliest. When both cancels can go in the same cycle,
+  the older slot goes first.
+- An offered cancel holds until ``cancel_ready_i``, and the cancel of the
+  other slot waits behind it.
 - A dead secret slot is cleared as after a release, starting in the cycle
   after the abort.
 - The slot is free once its cancel has been accepted, its clearing is done

@@ -798,6 +798,49 @@ must leave with at most 4 + NX - 1 = 7 other records ahead of it, counted
 from the cycle it was stored, and every record must leave in order with its
 own tag.
 
+``unit_stage`` runs 2,000 random jobs through one ``slx_stage`` at
+W = 1,024 with four contexts, against staging done in exact integers.
+Stand-ins for the DMA, the key manager, the ring and the core add random
+read latency, error beats, beats of other clients, key failures, stalled
+cancels, aborts of every context and one reset in mid-traffic. Besides the
+offered jobs and the word streams, the testbench checks the following:
+
+- Every aborted staged job gets exactly one cancel, with its own token and
+  status ABORTED, and never while a read of the job waits on the request
+  port or is not answered in full. Cancels of one context leave oldest
+  first, and those of different contexts may leave in any order.
+- A cancel is free to go once every read of its job has been answered and
+  no older cancel of its context is waiting. Such a cancel must be offered
+  within ``CancelSlack`` = 3 cycles, counting only cycles in which no cancel
+  is offered, whatever the reads of other contexts do. The run prints the
+  longest such wait, which is 2 cycles.
+- Whenever a secret slot leaves its clearing, the banks, bank read
+  registers and statistics of the slot must be zero (``slot_clean``), and
+  so must everything that the scan and the stream derive from the words
+  (``scan_clean``): the nonzero and range flags of the slot, the scan
+  results register unless it already holds a beat of the other slot, and
+  the offset, shift and swap of the word stream unless a stream is running.
+
+Six directed cases follow on the idle unit. The memory stand-in takes read
+requests and sends beats only as each case allows, so a read can be held on
+the request port or outstanding for as long as the case needs.
+
+- SLVERR on the first beat of A, once with B outstanding and once with B
+  still on the request port. The job must be offered as READ_ERROR only
+  after the last beat of B.
+- An abort with A outstanding and B on the request port. B must still be
+  requested, and the cancel must come after its last beat.
+- Two jobs of one context die together, the older with both reads
+  outstanding and the younger a secret job waiting for its key. No cancel
+  may leave while the beats are held, and the younger must then leave
+  after the older.
+- ``case_abort_turns`` aborts context 0, whose slot has both reads
+  outstanding, and after that abort has ended, context 3, whose secret slot
+  has issued none. It runs once with the reading slot the older and once with
+  it the younger. While the beats are held, the cancel of context 3 must be
+  taken at most six cycles after its abort is driven. The cancel of
+  context 0 must follow after its last beat.
+
 ``unit_ring`` runs ``slx_regs`` and ``slx_ring`` together against a memory
 model and a stand-in for the stages, cores and ``slx_cpl``. Two of its cases
 cover races at the register port:
