@@ -5,33 +5,69 @@ The engine is one synchronous block on ``clk_i`` with one reset, ``rst_ni``.
 ``slx_top`` instantiates one ``slx_regs``, one ``slx_ring``, one ``slx_dma``,
 one ``slx_cpl``, one ``slx_key`` and, per core, one ``slx_stage`` and one
 ``slx_core``. ``slx_core`` is structural and holds ``slx_seq``, ``slx_red``,
-``slx_ctl``, ``slx_cpa`` and ``slx_chk``. Shared types are in ``slx_pkg`` and
-``slx_axi_pkg``.
+``slx_ctl``, ``slx_dbg``, ``slx_cpa`` and ``slx_chk``. Shared types are in
+``slx_pkg`` and ``slx_axi_pkg``.
 
 The blocks in ``rtl/common`` are used by several units. Besides the FIFO, the
 RAM wrappers and the synchronizers there are two round-robin pickers.
-``slx_rr_pick`` returns the index of the first request after the last grant
-and serves ``slx_dma_rd``, ``slx_cpl``, ``slx_cpl_reorder`` and ``slx_key``.
-``slx_rr_onehot`` works on one-hot vectors and gives the rotation step of the
-weighted context pick and the target core in ``slx_ring``.
+``slx_rr_pick`` returns the index of the first request after the last grant.
+It picks:
+
+- the read client in ``slx_dma_rd``,
+- the core whose result slot posts a record without a write in ``slx_cpl``,
+- the core whose result slot has data to write in ``slx_cpl_writer``,
+- the context whose next record is stored in ``slx_cpl_reorder``,
+- the core whose slot sends a key packet, and the source of the next
+  status-only packet, in ``slx_cpl_key``,
+- the core whose staging slot asks for a key ID in ``slx_key``.
+
+``slx_rr_onehot`` works on one-hot vectors and serves the three picks of
+``slx_ring``: the rotation step of the weighted context pick, the target core
+of a dispatch and the source of the error register. The core pick sees only
+the cores whose stage has a free slot and no offer waiting and whose halt
+bit is clear, so ``slx_ring`` keeps a halted core out of it.
 
 ::
 
-             AXI4-Lite                     AXI4 master
-                 |                              |
-            +---------+   cfg/status   +-----------------+
-            |slx_regs |<-------------->|    slx_ring     |--desc reads--+
-            +---------+                +-----------------+              |
-                 ^ irq events             | dispatch   | error jobs     v
-                 |                        v            |          +---------+
-            +---------+  result slots  +-------+       |          | slx_dma |
-            | slx_cpl |<---------------|slx_core|<-+   |          +---------+
-            +---------+                +-------+   |   |            ^    ^
-                 ^ |                      ^  words |   |   operand  |    |
-                 | +--result/record writes|------------+---reads----+    |
-                 |                   +---------+                         |
-                 +--- notices ------>|slx_stage|-------------------------+
-                                     +---------+
+                                                                AXI4-Lite  irq_o
+                                                                   ^        ^
+                                                                   v        |
+                       +--------------------+       status       +------------+
+           +---------->|                    |------------------->|            |
+           |           |      slx_ring      |<-------------------|  slx_regs  |
+           |  +--------|                    | cfg, aborts, halts |            |
+           |  |        +--------------------+                    +------------+
+           |  |             |   ^     |  ^                             ^
+   cancels |  | dispatch    |   |     |  | notices                     | irq events
+           |  |       desc  |   |     |  |                             |
+           |  |      reads  v   |     |  +-------------------+         |
+           |  v           +---------+ |      error jobs      |         |
+     +-----------+        |         | +---------------+      |         |
+     |           | operand|         |                 v      |         |
+     | slx_stage |------->| slx_dma |    writes     +-----------------------+
+     |           |  reads |         |<--------------|        slx_cpl        |
+     +-----------+        |  AXI4   |               +-----------------------+
+        ^     |           | master  |                  ^                 |
+        |     |           +---------+                  |                 |
+        |     | staged job, words                      |                 |
+        |     |           +----------+     results     |                 |
+        |     +---------->| slx_core |-----------------+                 |
+        |                 +----------+                                   |
+        |  ID requests    +----------+          secret results           |
+        +---------------->| slx_key  |<----------------------------------+
+           key words      +----------+
+                             ^    |
+                             |    v
+                        key_in    key_req, key_out
+
+``slx_stage`` and ``slx_core`` are repeated per core. Read beats return from
+``slx_dma`` on one bus with no ready, and ``slx_ring`` and every stage take
+those of their own client. The aborting flags of ``slx_ring`` go to every
+stage and core, to ``slx_cpl`` and to ``slx_key``. ``slx_regs`` also holds
+the debug window of every core, counts the records, faults and reruns of
+``slx_cpl``, the busy cycles of every core and the dropped key words and
+abandoned packets of ``slx_key``, and sends the coalescing settings to
+``slx_cpl`` and KEY_TIMEOUT to ``slx_key``.
 
 Handshakes are valid/ready unless a port says it has no ready. A transfer
 happens in a cycle where both are high. Valid never waits for ready, and
@@ -46,14 +82,17 @@ Job flow
    indices (submission head, completion tail) and the context state, and the
    two exchange them as ``slx_ctx_cfg_t`` and ``slx_ctx_status_t`` vectors.
 2. ``slx_ring`` picks a context by weighted round-robin among those that are
-   active, have a posted descriptor, a free completion slot and a free credit.
-   It reserves the slot (``cq_reserved`` advances) and then fetches the
-   64-byte descriptor as one four-beat read of client 0. Up to four
-   descriptor fetches may be outstanding.
+   ACTIVE, have the enable bit set and the drain bit clear, and have a posted
+   descriptor not yet fetched, a free completion slot and a free credit. The
+   context of the last pick keeps the turn for up to its weight in picks in a
+   row, a weight of 0 counting as 1, and the turn then passes to the next
+   such context above it. It reserves the slot (``cq_reserved`` advances)
+   and then fetches the 64-byte descriptor as one four-beat read of client 0.
+   Up to four descriptor fetches may be outstanding.
 3. Each descriptor is validated. A valid job is dispatched as an
-   ``slx_job_t`` to a stage with a free slot. An invalid one is sent to
-   ``slx_cpl`` on the error path with its status. Dispatch order within a
-   context is fetch order.
+   ``slx_job_t`` to a stage with a free slot whose core is not halted. An
+   invalid one is sent to ``slx_cpl`` on the error path with its status.
+   Dispatch order within a context is fetch order.
 4. ``slx_stage`` reads both operands (client ``1 + core``), checks them, and
    offers the staged job to its core. The core takes it, streams the stripped
    and swapped words out of the slot, runs, writes its results into a result
@@ -66,10 +105,12 @@ Job flow
 Post-reset sweep
 ----------------
 
-Datapath registers and RAMs are not reset. After reset every unit with such
-state clears it and then raises its ``clear_done_o``. ``slx_top`` ANDs these
-into ``sweep_done``. ``slx_ring`` dispatches nothing and ``slx_regs`` refuses
-debug access until it is high. The sweep takes at most 64 cycles plus the
+Datapath registers and RAMs are not reset. After reset ``slx_stage`` clears
+its staging banks, ``slx_core`` clears its datapath with the clear commands
+of ``slx_seq``, and ``slx_cpl`` clears its result RAM. Each then raises its
+``clear_done_o``, and ``slx_top`` ANDs the three into ``sweep_done``.
+``slx_ring`` fetches and dispatches nothing and ``slx_regs`` refuses debug
+access until it is high. The sweep takes at most 64 cycles plus the
 depth of the largest RAM.
 
 Unit ports
@@ -500,10 +541,6 @@ secret results to ``slx_key`` as packets. ``slx_cpl_writer`` issues result
 and record writes to the DMA and streams their data. The top level merges
 finished jobs into ``slx_cpl_reorder``, counts posted records and feeds
 ``slx_cpl_irq``.
-The split itself changed no behaviour. Yosys proved the split unit
-equivalent to the single module it replaced (flattened, ``equiv_make``,
-``equiv_simple -seq 2``, ``equiv_induct``, ``equiv_status -assert``) at W =
-128 with one core and eight contexts, before the key-stream change below.
 
 ``slx_cpl`` holds two result slots per core. Its reorder storage holds
 ``2**clog2(J)`` records per context (``J = CreditJobs``), indexed by the low
@@ -722,11 +759,7 @@ commands to ``slx_red``, ``slx_cpa`` and ``slx_chk`` from the state, the pass
 and the pass counter. The decode also holds the registered power residue of
 the port check and the registered weight of the first SUM word, whose
 inputs are fixed from dispatch. Both keep the substitute flag and the common
-power off the paths into the residues of ``slx_chk``. The split changed no behaviour. Yosys proved the split unit
-equivalent to the single module it replaced (flattened, ``equiv_make``,
-``equiv_simple -seq 2``, ``equiv_induct``, ``equiv_status -assert``) at W =
-64, 256 and 1,024 with eight contexts. The proof is not part of any make
-target.
+power off the paths into the residues of ``slx_chk``.
 
 Between the post check and the first result word the job waits in SQ_SLOT
 for a free result slot. Both slots can hold secret results of other
@@ -917,29 +950,43 @@ the counters are left as they were.
 Timing and layout
 -----------------
 
-The engine runs on one 575 MHz clock (1,739 ps). ``make synth`` maps each
-run with Yosys to the ASAP7 RVT cells and times it with OpenSTA at the slow
-corner before placement (ideal clock, no wire load). Each unit stays a
-module of its own with the logic below it flattened, so the report lists
-cells per unit. A port that a flop drives in the full design gets an input
-delay of 100 ps when its unit is run alone, and every other port keeps 30%
-of the period. ``slx_core`` at W = 1,024 does not finish technology mapping
-in an hour as one run, so its iteration and control paths are timed unit by
-unit at that width, with the Bezout variables as black boxes in the
-``slx_red`` run and a single mapping pass (``syn/abc_fast.script``) for
-``slx_red`` and ``slx_red_bezout``.
+The engine runs on one 575 MHz clock (1,739 ps). ``make synth`` runs
+``syn/synth.sh`` once for each check below. The script maps the design with
+Yosys to the ASAP7 RVT cells, times it with OpenSTA at the slow corner before
+placement (ideal clock, no wire load) and fails on a failing endpoint. The
+worst slack of every check is given with the measured results of the README.
 
-Every run of ``make synth`` meets the clock:
+===========================  ==================  ====================  ==============================================
+Check                        Top                 Parameters            Settings
+===========================  ==================  ====================  ==============================================
+``synth_ctl_w1024``          ``slx_ctl``         W = 1,024
+``synth_bezout_w1024``       ``slx_red_bezout``  W = 1,024             ``SYNTH_ABC=fast``
+``synth_red_w1024``          ``slx_red``         W = 1,024             ``SYNTH_ABC=fast``,
+                                                                       ``SYNTH_BLACKBOX=slx_red_bezout``
+``synth_core_w128``          ``slx_core``        W = 128               ``SYNTH_BLACKBOX=slx_red_bezout``
+``synth_top_w128_c1``        ``slx_top``         W = 128, one core
+``synth_top_w1024_c2``       ``slx_top``         W = 1,024, two cores  ``SYNTH_HIER=1``,
+                                                                       ``SYNTH_BLACKBOX="slx_red_bezout slx_csa"``
+``synth_top_w1024_c2_fast``  ``slx_top``         W = 1,024, two cores  ``SYNTH_HIER=1``, ``SYNTH_ABC=fast``
+===========================  ==================  ====================  ==============================================
 
-=========================================  =======  ======  ===========  ==========================================
-Run                                        Cells    Flops   Worst slack  Worst path
-=========================================  =======  ======  ===========  ==========================================
-``slx_ctl`` W = 1,024                      4,237    1,237   +373.7 ps    bit length inputs to the u select copies
-``slx_red_bezout`` W = 1,024 (u)           89,595   2,054   +622.9 ps    state to the shared drop port
-``slx_red`` W = 1,024, Bezout as boxes     67,381   8,454   +920.1 ps    constant command to ``a0_q``
-``slx_core`` W = 128, Bezout as boxes      65,459   6,455   +199.4 ps    ``state_q`` of ``slx_seq`` to ``res_sum_q``
-``slx_top`` W = 128, one core              253,539  29,698  +225.4 ps    ``state_q`` of ``slx_seq`` to ``res_sum_q``
-=========================================  =======  ======  ===========  ==========================================
+- By default every unit of ``slx_top`` and of ``slx_core`` stays a module
+  of its own with the logic below it flattened, so the report lists cells
+  per unit. ``SYNTH_HIER=1`` keeps every module.
+- ``SYNTH_BLACKBOX`` leaves the named modules as black boxes.
+- ``SYNTH_ABC=fast`` replaces the stock abc script of the flow with the
+  single mapping pass of ``syn/abc_fast.script``, because the stock script
+  takes hours on the wide datapath.
+- When ``slx_ctl``, ``slx_red``, ``slx_red_bezout`` or ``slx_core`` is the
+  top, a port that a flop drives in the full design gets an input delay of
+  100 ps. Every other port keeps 30% of the period.
+
+Flattened, ``slx_core`` at W = 1,024 does not finish technology mapping in an
+hour, so at that width the iteration and control paths are also timed unit
+by unit, and the whole engine is mapped with its hierarchy kept. Under the
+stock script the Bezout variables and every carry-save adder are black
+boxes. Under the lighter script the whole engine is mapped, ``slx_core``
+with its Bezout variables and adders included.
 
 Inside a Bezout variable at W = 1,024 the state-to-state path through the
 candidate trees, the late select and the shift correction has +1,014.5 ps,
@@ -948,11 +995,11 @@ partner variable's mux have +658.7 ps against 30% of the period. The
 checker residues are the tightest paths of the core, because the sequencer
 state selects the fold weight ahead of four 61-bit rotations and three
 carry-save levels. The weight of the first SUM word is registered in
-``slx_seq_decode``, because the path from the job's common power and the
-operand substitute flag through its mod-61 reduction missed the clock by
-35.5 ps in the whole W = 1,024 engine under the lighter mapping. No path crosses a unit of ``slx_core`` unregistered except the
-flop-driven ports and ``cmd_i``, which keep 30% of the period in the unit
-runs.
+``slx_seq_decode``, because the path from the common power and the
+substitute flag through its mod-61 reduction and these levels does not fit
+in one cycle at W = 1,024. No path crosses a unit of ``slx_core``
+unregistered except the flop-driven ports and ``cmd_i``, which keep 30% of
+the period in the unit runs.
 
 The layout flow (``make pnr``) takes one unit at a time through the stock
 OpenROAD flow from ``syn/config.mk`` and ``syn/constraint.sdc``, with
