@@ -414,3 +414,13 @@ columns.
        the stream's power and swap return to zero at the end of the stream.
      - ``unit_stage`` check of the scan and stream registers after every
        slot clearing.
+   * - 40
+     - A secret job with a zero operand, or with bits above w, left
+       ZERO_OPERAND or RANGE_ERROR in the operand status of its staging slot
+       after the clearing, and the substitution flag of the word stream set
+       until the next stream, although neither may outlive the job.
+     - medium
+     - The slot clears its operand status during its clearing, and the
+       substitution flag returns to zero at the end of the stream.
+     - ``unit_stage`` check of the operand status and the stream's
+       substitution flag after every slot clearing.

@@ -390,15 +390,15 @@ outputs are flops.
 Each slot has its own four banks. When the core releases a secret slot, the
 slot clears one row of every bank per cycle for ``ceil(W/128)`` cycles,
 then reads row 0 back so that no bank output register keeps a secret word,
-and clears its nonzero, range, trailing-zero, highest-bit, bit-length, power
-and swap registers. The clearing takes ``ceil(W/128) + 1`` cycles from the
+and clears its operand status and its nonzero, range, trailing-zero,
+highest-bit, bit-length, power and swap registers. The clearing takes ``ceil(W/128) + 1`` cycles from the
 cycle after ``release_i``, and the slot is free in the next cycle. The other
 slot fills and streams meanwhile.
 
 The intake register and the scan results register return to zero, every
 field included, in every cycle that carries no beat. The word output
-registers, and the offset, shift and swap that a stream takes from the
-power and swap of its slot, return to zero at the end of each stream.
+registers, and the offset, shift, swap and substitution that a stream takes
+from its slot, return to zero at the end of each stream.
 
 Abort of a staged job
 ^^^^^^^^^^^^^^^^^^^^^

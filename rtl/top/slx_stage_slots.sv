@@ -421,8 +421,9 @@ module slx_stage_slots
           end
         end
         SLOT_ZERO: begin
+          op_status_d[s] = ST_DONE;
           nonzero_d[s] = '0;
-          range_d[s]   = '0;
+          range_d[s] = '0;
           if (zero_count_q[s] == ZeroBits'(BeatsMax)) begin
             slot_state_d[s] = (|inflight_q[s] || cancel_q[s]) ? SLOT_DRAIN : SLOT_FREE;
           end

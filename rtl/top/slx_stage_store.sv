@@ -160,7 +160,7 @@ module slx_stage_store
     end
   end
 
-  // The power and swap of the operands return to zero after the last word.
+  // The power, swap and substitution of the operands return to zero after the last word.
   always_ff @(posedge clk_i) begin
     if (word_start_i) begin
       stream_slot_q <= stream_slot_i;
@@ -172,8 +172,9 @@ module slx_stage_store
       stream_beats_q <= PositionBits'(beats_of(stream_width_i));
     end else if (stream_active_q && stream_last) begin
       stream_offset_q <= '0;
-      stream_shift_q  <= '0;
-      stream_swap_q   <= 1'b0;
+      stream_shift_q <= '0;
+      stream_swap_q <= 1'b0;
+      stream_substitute_q <= 1'b0;
     end
   end
 

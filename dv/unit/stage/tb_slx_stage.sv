@@ -541,10 +541,12 @@ module tb_slx_stage
   endfunction
 
   // Flags and positions that the scan and the stream derive from the words:
-  // the slot's own flags, the scan results register unless it holds a beat
-  // of the other slot, and the stream registers unless a stream is running.
+  // the slot's own flags and operand status, the scan results register unless
+  // it holds a beat of the other slot, and the stream registers unless a
+  // stream is running.
   function automatic bit scan_clean(input int s);
     if (dut.u_slots.nonzero_q[s] != '0 || dut.u_slots.range_q[s] != '0) return 0;
+    if (dut.u_slots.op_status_q[s] != ST_DONE) return 0;
     if (!dut.u_intake.stat_valid_q || dut.u_intake.stat_slot_q == 1'(s)) begin
       if (dut.u_intake.stat_nonzero_q || dut.u_intake.stat_range_q) return 0;
       if (dut.u_intake.stat_low_q != '0 || dut.u_intake.stat_high_q != '0) return 0;
@@ -552,6 +554,7 @@ module tb_slx_stage
     if (!dut.u_store.stream_active_q && !dut.u_store.fetch_valid_q) begin
       if (dut.u_store.stream_offset_q != '0 || dut.u_store.stream_shift_q != '0) return 0;
       if (dut.u_store.stream_swap_q || dut.u_store.fetch_swap_q) return 0;
+      if (dut.u_store.stream_substitute_q || dut.u_store.fetch_substitute_q) return 0;
       if (dut.u_store.fetch_shift_q != '0) return 0;
     end
     return 1;
