@@ -174,6 +174,9 @@ Pointer writes to a DISABLED context               doorbell_disabled   CQ_HEAD e
 Malformed doorbell during ABORTING                 doorbell_aborting   SQ_TAIL of 2S, 0xFFFF and past S, well-formed T and T + 1
 Record-path descriptors in a ring of two slots     cq_two_bad          one job, two BAD_OPCODE, two jobs, three laps, random traffic
 Abort of fetched jobs with every core halted       halted_abort        Sc = 4, four fetched, abort, release, two more, two laps
+Abort beside another context's reads in a stage    abort_cross_reads   both slots of core 0, reads answered 1,500 cycles after AR,
+                                                                       the readless context's record and ACTIVE within its bound,
+                                                                       the other's only after its last R beat, both abort orders
 Refused pointer write at the end of an abort       abort_pointer_race  CQ_HEAD 2Sc and SQ_TAIL 2S, check cycle 8 before to 4 after
 Pre- and post-processing budget                    pp_budget           20 random pairs with odd b0 and three corners per opcode,
                                                                        fast XGCD and INV, W = 1,024, one job at a time
@@ -589,7 +592,8 @@ checks end in ``_s2``. ``TOP_SEED`` picks the seed of a run by hand.
 W       Cores  Contexts  Tests
 ======  =====  ========  ============================================================
 64      1, 2   8         every W = 64 line of ``tests.list``
-256     1, 2   8         every W = 256 line, ``reorder`` with two cores only
+256     1, 2   8         every W = 256 line, ``reorder`` and ``abort_cross_reads`` with
+                         two cores only
 64      1      1         smoke, random_jobs, abort, ct_compare
 64      4      1         smoke, random_jobs, abort, ct_compare, key_stale_reuse,
                          read_error_drain, abort_reads, cq_two_bad, halted_abort
@@ -597,7 +601,7 @@ W       Cores  Contexts  Tests
                          abort_blocked, abort_key, abort_halted, abort_flood, weights
 1,024   2      8         smoke, random_jobs (16 jobs), abort, ct_compare (16), reorder,
                          abort_blocked, abort_key, abort_halted, abort_flood, weights,
-                         pp_budget
+                         pp_budget, abort_cross_reads
 2,048   1      16        smoke, random_jobs (12 jobs), abort, ct_compare (12),
                          abort_blocked, abort_key, abort_halted, abort_flood, weights
 ======  =====  ========  ============================================================
@@ -817,9 +821,10 @@ offered jobs and the word streams, the testbench checks the following:
 - Whenever a secret slot leaves its clearing, the banks, bank read
   registers and statistics of the slot must be zero (``slot_clean``), and
   so must everything that the scan and the stream derive from the words
-  (``scan_clean``): the nonzero and range flags of the slot, the scan
-  results register unless it already holds a beat of the other slot, and
-  the offset, shift and swap of the word stream unless a stream is running.
+  (``scan_clean``): the nonzero and range flags and the operand status of
+  the slot, the scan results register unless it already holds a beat of the
+  other slot, and the offset, shift, swap and substitution of the word
+  stream unless a stream is running.
 
 Six directed cases follow on the idle unit. The memory stand-in takes read
 requests and sends beats only as each case allows, so a read can be held on

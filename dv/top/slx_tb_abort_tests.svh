@@ -180,8 +180,9 @@ class slx_tb_abort_tests extends slx_tb_key_tests;
     spans.push_back(span);
   endtask
 
-  task abort_wait(int unsigned timeout, output bit ended);
-    int unsigned last = spans.size() - 1;
+  // Waits for the span given by index, the latest when it is negative.
+  task abort_wait(int unsigned timeout, output bit ended, input int index = -1);
+    int unsigned last = index < 0 ? spans.size() - 1 : index;
     int unsigned saved = lite.max_delay;
     bit [31:0] value;
     ended = 0;

@@ -58,6 +58,7 @@ class slx_tb_mem;
   int unsigned ar_stall = 20;
   int unsigned r_gap = 20;
   int unsigned b_gap = 20;
+  int unsigned read_extra;  // cycles added to the latency of every read burst
   error_rule_t errors[$];
   slow_rule_t slow[$];
   bit [63:0] b_hold_low;  // write responses in [low, high) wait for b_release
@@ -69,6 +70,7 @@ class slx_tb_mem;
   int unsigned reads_open;
   int unsigned writes_open;
   int unsigned worst_latency;  // longest burst latency since reset, as the abort bound counts it
+  int unsigned worst_write;  // longest write burst latency since reset
 
   // OPERAND BUFFERS OF RECORDED JOBS
   closed_t closed[$];
@@ -184,8 +186,9 @@ class slx_tb_mem;
     return RESP_OKAY;
   endfunction
 
-  function longint unsigned due(bit [63:0] addr, int unsigned beats);
+  function longint unsigned due(bit write, bit [63:0] addr, int unsigned beats);
     longint unsigned delay = latency_min + rng.below(latency_max - latency_min + 1);
+    if (!write) delay += read_extra;
     foreach (slow[i]) if (addr < slow[i].high && slow[i].low < addr + 16 * beats) delay += slow[i].extra;
     return slx_tb_cycle + delay;
   endfunction
@@ -265,6 +268,7 @@ class slx_tb_mem;
     w_held = 0;
     w_starts.delete();
     worst_latency = 0;
+    worst_write   = 0;
   endfunction
 
   function void drive_idle();
@@ -342,7 +346,7 @@ class slx_tb_mem;
       if (burst.resp == RESP_OKAY)
         foreach (beats[i]) for (int unsigned j = 0; j < 16; j++) bytes[burst.addr+16*i+j] = beats[i].data[8*j+:8];
       for (int unsigned i = 0; i < count; i++) note(ACC_W, burst.addr + 16 * i, 1, RESP_OKAY);
-      burst.due = due(burst.addr, burst.beats);
+      burst.due = due(1'b1, burst.addr, burst.beats);
       b_q.push_back(burst);
     end
 
@@ -351,6 +355,7 @@ class slx_tb_mem;
       burst_t burst = b_q.pop_front();
       note(ACC_B, burst.addr, burst.beats, burst.resp);
       if (slx_tb_cycle - burst.start > worst_latency) worst_latency = slx_tb_cycle - burst.start;
+      if (slx_tb_cycle - burst.start > worst_write) worst_write = slx_tb_cycle - burst.start;
       writes_open--;
       b_driven = 0;
     end
@@ -358,8 +363,8 @@ class slx_tb_mem;
     // read address
     if (vif.ar_valid_q && vif.ar_ready_q) begin
       check_burst("AR", vif.ar_q);
-      read_q.push_back('{vif.ar_q.addr, vif.ar_q.len + 1, due(vif.ar_q.addr, vif.ar_q.len + 1), RESP_OKAY, ar_rise,
-                       slx_tb_cycle});
+      read_q.push_back('{vif.ar_q.addr, vif.ar_q.len + 1, due(1'b0, vif.ar_q.addr, vif.ar_q.len + 1), RESP_OKAY,
+                       ar_rise, slx_tb_cycle});
       reads_open++;
       check_closed(vif.ar_q.addr, vif.ar_q.len + 1);
       if (reads_open > MaxOutstanding) slx_tb_error($sformatf("%0d read bursts outstanding", reads_open));

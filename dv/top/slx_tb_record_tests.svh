@@ -17,6 +17,7 @@ class slx_tb_record_tests extends slx_tb_abort_tests;
       "doorbell_aborting": test_doorbell_aborting();
       "cq_two_bad": test_cq_two_bad();
       "halted_abort": test_halted_abort();
+      "abort_cross_reads": test_abort_cross_reads();
       default: slx_tb_error($sformatf("unknown record test %s", name));
     endcase
     check_spans();
@@ -487,6 +488,182 @@ class slx_tb_record_tests extends slx_tb_abort_tests;
       ctx0.ring();
       env.wait_all(100000);
     end
+    env.finish();
+  endtask
+
+  // ABORTS OF TWO CONTEXTS IN ONE STAGE
+  // Both jobs of a round are fetched while every core is halted. Core 0 is
+  // then released, and from then on every read burst is answered 1,500
+  // cycles after its AR. The public job of context 0 takes one slot of the
+  // stage of core 0 and issues its operand reads. The secret job of context 1
+  // takes the other slot, and its key request is granted while the key
+  // manager sends no word, so it issues no read. The first abort comes 50
+  // cycles later and the second 20 cycles after the first write is answered,
+  // context 0 first in one round and context 1 first in the other.
+  localparam int unsigned CrossReadDelay = 1500;
+
+  // Context 1 has no read of its own and one record burst to write, and no
+  // write is in flight at its abort. Of C + k*L this leaves the 200 cycles
+  // for the register write and the pipelines, the clearing of its staging
+  // slot, 16 cycles for the burst and one write latency.
+  function int unsigned unread_abort_bound();
+    return 200 + (env.build_width + 127) / 128 + 1 + 16 + mem.worst_write;
+  endfunction
+
+  task cross_reads_round(string name, bit reader_first);
+    slx_tb_job reader;
+    slx_tb_job readers[$];
+    slx_tb_key_plan holder;
+    int unsigned log_start;
+    int unsigned accepted;
+    int unsigned open;
+    int words;
+    int unsigned size;
+    bit staged;
+    int unsigned reader_span;
+    int unsigned holder_span;
+    int unsigned bound;
+    longint unsigned start;
+    longint unsigned holder_start;
+    longint unsigned first_beat = 0;
+    longint unsigned last_beat = 0;
+    bit ended;
+
+    // both fetched behind halted cores
+    mem.read_extra = 0;
+    for (int unsigned core = 0; core < env.num_cores; core++) halt_core(core, 1);
+    reader = env.take("operand reads in flight");
+    expect_aborted_job(reader, 1);
+    readers.push_back(reader);
+    size   = reader.operand_bytes();
+    holder = secret("key words held back", KEY_SILENT);
+    expect_aborted(holder);
+    env.submit(0, reader);
+    env.submit(1, holder.job);
+    wait_until_fetched(reader, 20000);
+    wait_until_fetched(holder.job, 20000);
+    if (holder.request != null) slx_tb_error($sformatf("%s: key request while every core is halted", name));
+
+    // core 0 takes both, with slow reads
+    mem.read_extra = CrossReadDelay;
+    log_start = mem.log.size();
+    halt_core(0, 0);
+    start = slx_tb_cycle;
+    do begin
+      cycles(1);
+      staged = mem.touched(reader.a_addr, size, log_start) && mem.touched(reader.b_addr, size, log_start);
+    end while (!(staged && holder.request != null) && slx_tb_cycle - start < 2000);
+    cycles(50);
+    accepted = operand_reads_accepted(readers, log_start);
+    open = operand_reads_open(readers);
+    words = holder.request == null ? -1 : int'(holder.request.sent);
+    if (accepted < 2 || open == 0 || words != 0)
+      slx_tb_error($sformatf(
+                   "%s: at the first abort %0d operand reads of ctx 0 accepted and %0d open, %0d key words of ctx 1 taken (-1 without a request)",
+                   name,
+                   accepted,
+                   open,
+                   words
+                   ));
+
+    // the two aborts
+    if (reader_first) begin
+      abort_start(0, {name, ", ctx 0"});
+      reader_span = spans.size() - 1;
+      cycles(20);
+      abort_start(1, {name, ", ctx 1"});
+      holder_span = spans.size() - 1;
+    end else begin
+      abort_start(1, {name, ", ctx 1"});
+      holder_span = spans.size() - 1;
+      cycles(20);
+      abort_start(0, {name, ", ctx 0"});
+      reader_span = spans.size() - 1;
+    end
+    abort_wait(abort_timeout(), ended, holder_span);
+    abort_wait(abort_timeout(), ended, reader_span);
+    env.wait_all(20000);
+    wait_quiet();
+
+    // context 1 within its own bound, before any read of context 0 is answered
+    for (int unsigned i = log_start; i < mem.log.size(); i++)
+      if (mem.log[i].kind == ACC_R && in_operands(reader, mem.log[i].addr, 1)) begin
+        if (first_beat == 0) first_beat = mem.log[i].cycle;
+        last_beat = mem.log[i].cycle;
+      end
+    bound = unread_abort_bound();
+    holder_start = spans[holder_span].start;
+    if (holder.job.record_cycle == 0 || holder.job.record_cycle > holder_start + bound)
+      slx_tb_error($sformatf(
+                   "%s: ABORTED record of ctx 1 on AW %0d cycles after its abort write, bound %0d",
+                   name,
+                   holder.job.record_cycle == 0 ? -1 : int'(holder.job.record_cycle - holder_start),
+                   bound
+                   ));
+    if (spans[holder_span].ended == 0 || spans[holder_span].last_aborting > holder_start + bound)
+      slx_tb_error($sformatf(
+                   "%s: ctx 1 read ABORTING %0d cycles after its abort write, bound %0d",
+                   name,
+                   spans[holder_span].last_aborting - holder_start,
+                   bound
+                   ));
+    if (first_beat == 0 || spans[holder_span].ended == 0 || spans[holder_span].ended >= first_beat)
+      slx_tb_error($sformatf(
+                   "%s: abort of ctx 1 ended at %0d, first R beat of the operand reads of ctx 0 at %0d",
+                   name,
+                   spans[holder_span].ended,
+                   first_beat
+                   ));
+
+    // context 0 only after its last R beat
+    if (reader.record_cycle <= last_beat || spans[reader_span].ended <= last_beat)
+      slx_tb_error($sformatf(
+                   "%s: ctx 0 record on AW at %0d and ACTIVE at %0d, last R beat of its operand reads at %0d",
+                   name,
+                   reader.record_cycle,
+                   spans[reader_span].ended,
+                   last_beat
+                   ));
+    slx_tb_note($sformatf(
+                "%s: ctx 1 record %0d and ACTIVE %0d cycles after its abort write (bound %0d), ctx 0 reads answered at %0d to %0d, its record at %0d and ACTIVE at %0d",
+                name,
+                holder.job.record_cycle - holder_start,
+                spans[holder_span].ended - holder_start,
+                bound,
+                first_beat,
+                last_beat,
+                reader.record_cycle,
+                spans[reader_span].ended
+                ));
+  endtask
+
+  task test_abort_cross_reads();
+    if (env.num_ctx < 2 || env.num_cores < 2) begin
+      slx_tb_error("abort_cross_reads needs two cores and two contexts");
+      return;
+    end
+    if (env.build_width < 256) begin
+      slx_tb_error("abort_cross_reads: the job of ctx 0 is declared at w = 256, above the build width");
+      return;
+    end
+    mem.set_latency(1, 8);
+    mem.set_stalls(0);
+    key.set_latency(5, 20);
+    key.set_stalls(0);
+    ctl.debug_en = 1'b1;
+    wait_ready();
+    env.setup(0);
+    env.setup(1);
+
+    cross_reads_round("abort_cross_reads ctx 0 first", 1);
+    cross_reads_round("abort_cross_reads ctx 1 first", 0);
+
+    // both contexts go on
+    mem.read_extra = 0;
+    for (int unsigned core = 0; core < env.num_cores; core++) halt_core(core, 0);
+    env.submit(0, env.take("after the aborts"));
+    env.submit(1, secret("after the aborts").job);
+    env.submit(1, env.take("after the aborts"));
     env.finish();
   endtask
 

@@ -86,7 +86,8 @@ class slx_tb_tests;
         slx_tb_key_out_edge_tests edge_tests = new(env, ctl, rng.next32());
         edge_tests.run(name);
       end
-      "read_error_drain", "abort_reads", "doorbell_disabled", "doorbell_aborting", "cq_two_bad", "halted_abort": begin
+      "read_error_drain", "abort_reads", "doorbell_disabled", "doorbell_aborting", "cq_two_bad", "halted_abort",
+      "abort_cross_reads": begin
         slx_tb_record_tests record_tests = new(env, ctl, rng.next32());
         record_tests.run(name);
       end

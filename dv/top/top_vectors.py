@@ -199,6 +199,17 @@ def fast_xgcd(rng, count):
     return [(OP_XGCD, 0, 64) + random_pair(rng, 64) for _ in range(count)]
 
 
+# Per round a public XGCD at w = 256 for one context and a secret XGCD at
+# w = 64 for the other, then a public, a secret and a public job that run.
+def set_abort_cross_reads(rng, W):
+    w = min(256, W)
+    jobs = []
+    for _ in range(2):
+        jobs += [(OP_XGCD, 0, w) + random_pair(rng, w), (OP_XGCD, 0, 64) + random_pair(rng, 64)]
+    return jobs + [(OP_XGCD, 0, w) + random_pair(rng, w), (OP_XGCD, 0, 64) + random_pair(rng, 64),
+                   (OP_XGCD, 0, w) + random_pair(rng, w)]
+
+
 # SECRET JOB SETS, each followed by the plain jobs the key tests run beside them
 PLAIN_JOBS = 8
 
@@ -313,6 +324,7 @@ SETS = {
     "abort_halted": set_abort_halted,
     "abort_flood": set_abort_flood,
     "abort_error": set_abort_error,
+    "abort_cross_reads": set_abort_cross_reads,
     "weights": lambda rng, W: short_jobs(rng, 64, 240),
     "key_stale_wait": lambda rng, W: secret_jobs(rng, W, 130) + short_jobs(rng, W, 30),
     "key_stale_held": lambda rng, W: secret_jobs(rng, W, 130) + short_jobs(rng, W, 30),
