@@ -149,6 +149,8 @@ Constant-time counts beside cut packets            key_out_ct          ct XGCD a
                                                                        and cuts while every second job runs, FAULTS, RERUNS
 Zeroization after secret jobs                      zeroize             DONE, zero operand, not invertible, key error, aborted
                                                                        staged and in the core, beside a halted public job
+Scan and stream flags after a secret slot clears   zeroize_scan        w = 100 alone and with its final word above w, aborted
+                                                                       staged behind a running job and before its final word
 Interrupt coalescing by count and timeout          irq                 count 0 and 1, timeout 0, count first, timer first,
                                                                        every irq_o edge to the cycle
 Interrupt flag, mask, W1C and error bit            irq                 flag restarts the count, rejected job counts, mask, error
@@ -484,6 +486,25 @@ takes the key error and the job aborted while staged. The test fails when
 the core that refuses debug is not the target, or when a core of the build
 has offered no secret result by the end of the test.
 
+The stage's own flags are read by a watch in ``dv/top/slx_tb_zero.svh``
+that follows each secret staging slot from its key grant. Its clearing
+starts in the cycle after the core releases the slot, or after the abort of
+its context when no core took it, and the slot is read in the first cycle
+after its ``ceil(W/128) + 1`` clearing cycles and whenever a test asks. The
+nonzero, range, low and high fields of the scan results register must then
+be zero unless the register holds a new beat of the other slot. The slot's
+nonzero and range flags, operand status, trailing-zero, highest-bit, power,
+swap and bit-length registers must be zero. Once no stream runs, the
+offset, shift, swap and substitution registers of the word stream must be
+zero, or, if no stream has run since the grant, read as they did at the
+grant, because they keep power-up values until the first stream. ``zeroize``
+reads every round this way. ``zeroize_scan`` runs four secret XGCDs at
+w = 100 with a0 = 2^99 + 12345 and b0 = 2^98 + 67891: one alone and read
+again 2,500 cycles after its final key word, one with bit 110 set in b0,
+one staged while a constant-time public job holds the core and then
+aborted, and one aborted before its final key word. It runs at W = 256 and
+in the W = 1,024 two-core build.
+
 The debug window reads a core only while it is halted in ITER, so it does
 not show an idle core after a secret job. We also read the next public job,
 halted before its first update, whose state must equal its start state
@@ -601,7 +622,7 @@ W       Cores  Contexts  Tests
                          abort_blocked, abort_key, abort_halted, abort_flood, weights
 1,024   2      8         smoke, random_jobs (16 jobs), abort, ct_compare (16), reorder,
                          abort_blocked, abort_key, abort_halted, abort_flood, weights,
-                         pp_budget, abort_cross_reads
+                         pp_budget, abort_cross_reads, zeroize_scan
 2,048   1      16        smoke, random_jobs (12 jobs), abort, ct_compare (12),
                          abort_blocked, abort_key, abort_halted, abort_flood, weights
 ======  =====  ========  ============================================================

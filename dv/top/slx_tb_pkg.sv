@@ -134,6 +134,18 @@ package slx_tb_pkg;
   int unsigned slx_tb_clear_dirty[CoresMax];  // nonzero registers among them
   int unsigned slx_tb_clear_registers;  // registers of one read
 
+  // STAGE SCAN WATCH
+  // While armed, the testbench module follows each secret staging slot from
+  // its key grant and reads the scan, slot and stream registers of its stage
+  // in the first cycle after the slot's clearing, and again on request.
+  bit slx_tb_scan_watch;
+  bit slx_tb_scan_sample[CoresMax];  // read the core's last secret slot at the next edge
+  string slx_tb_scan_where;  // names the requested read in its errors
+  int unsigned slx_tb_scan_ends[CoresMax];  // secret slots read at the end of their clearing
+  bit slx_tb_scan_aborted[CoresMax];  // the last of them died untaken, so its clearing followed the abort
+  int unsigned slx_tb_scan_dirty[CoresMax];  // nonzero registers found
+  int unsigned slx_tb_scan_registers;  // registers of the last read
+
   // RESULT HANDOVER WATCH
   // The testbench module logs every result that a core offers to the
   // completion unit, from the first cycle of the offer to its handshake.

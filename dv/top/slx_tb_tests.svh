@@ -59,6 +59,10 @@ class slx_tb_tests;
         slx_tb_zero_tests zero_tests = new(env, ctl, rng.next32());
         zero_tests.test_zeroize();
       end
+      "zeroize_scan": begin
+        slx_tb_zero_tests zero_tests = new(env, ctl, rng.next32());
+        zero_tests.test_zeroize_scan();
+      end
       "irq": test_irq();
       "irq_race": test_irq_race();
       "irq_timeout": test_irq_timeout();

@@ -214,3 +214,147 @@
 
 `undef SLX_TB_CLEARED
 `undef SLX_TB_CLEARED_LANE
+
+  // STAGE SCAN WATCH
+  // A secret slot is followed from its key grant. Its clearing starts in the
+  // cycle after the core releases it, or after the abort of its context when
+  // no core took it, and lasts ceil(W/128) + 1 cycles, so the slot is read in
+  // the cycle after that. Only one secret slot per stage is followed at a time.
+  // A stage that has not streamed since the grant keeps the stream values it
+  // held before, which no word of this job produced. They must then read as
+  // they did at the grant, and zero once any stream has run.
+  localparam int unsigned SlotClearCycles = (W + 127) / 128 + 1;
+
+`define SLX_TB_SCRUBBED(unit, path) \
+  begin \
+    read++; \
+    if (`SLX_TB_STAGE(core).unit.path != '0) begin \
+      dirty++; \
+      slx_tb_error($sformatf( \
+          "core %0d slot %0d: %s reads %0h %s", core, slot, `"unit.path`", `SLX_TB_STAGE(core).unit.path, where)); \
+    end \
+  end
+`define SLX_TB_STREAM_KEPT(path, index) \
+  begin \
+    read++; \
+    if (streamed ? `SLX_TB_STORE(core).path != '0 : 64'(`SLX_TB_STORE(core).path) != stream_before[index]) begin \
+      dirty++; \
+      slx_tb_error($sformatf( \
+          "core %0d slot %0d: u_store.%s reads %0h%s %s", core, slot, `"path`", `SLX_TB_STORE(core).path, \
+          streamed ? "" : $sformatf(", %0h at the grant and no stream since", stream_before[index]), where)); \
+    end \
+  end
+
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_scan_core
+    bit held;  // a secret job holds slot
+    bit taken;
+    bit known;  // slot names the last secret slot of this stage
+    bit slot;
+    bit [3:0] ctx;
+    bit [3:0] key_id;
+    longint unsigned cleared;  // first cycle with the slot free, zero when none is due
+    bit streamed;  // a stream ran on this stage since the grant
+    bit [63:0] stream_before[7];  // stream registers at the grant
+
+    function automatic void check(string where, bit idle);
+      int unsigned read = 0;
+      int unsigned dirty = 0;
+
+      // scan results of the last beat or key word
+      if (`SLX_TB_INTAKE(core).stat_valid_q !== 1'b1 || `SLX_TB_INTAKE(core).stat_slot_q == slot) begin
+        `SLX_TB_SCRUBBED(u_intake, stat_nonzero_q)
+        `SLX_TB_SCRUBBED(u_intake, stat_range_q)
+        `SLX_TB_SCRUBBED(u_intake, stat_low_q)
+        `SLX_TB_SCRUBBED(u_intake, stat_high_q)
+      end
+
+      // flags and statistics of the slot
+      `SLX_TB_SCRUBBED(u_slots, nonzero_q[slot])
+      `SLX_TB_SCRUBBED(u_slots, range_q[slot])
+      `SLX_TB_SCRUBBED(u_slots, op_status_q[slot])
+      `SLX_TB_SCRUBBED(u_slots, low_q[slot][0])
+      `SLX_TB_SCRUBBED(u_slots, low_q[slot][1])
+      `SLX_TB_SCRUBBED(u_slots, high_q[slot][0])
+      `SLX_TB_SCRUBBED(u_slots, high_q[slot][1])
+      `SLX_TB_SCRUBBED(u_slots, power_q[slot])
+      `SLX_TB_SCRUBBED(u_slots, swap_q[slot])
+      `SLX_TB_SCRUBBED(u_slots, bitlen_a_q[slot])
+      `SLX_TB_SCRUBBED(u_slots, bitlen_b_q[slot])
+
+      // word stream, once it has stopped
+      if (`SLX_TB_STORE(core).stream_active_q !== 1'b1 && `SLX_TB_STORE(core).fetch_valid_q !== 1'b1) begin
+        `SLX_TB_STREAM_KEPT(stream_offset_q, 0)
+        `SLX_TB_STREAM_KEPT(stream_shift_q, 1)
+        `SLX_TB_STREAM_KEPT(stream_swap_q, 2)
+        `SLX_TB_STREAM_KEPT(fetch_shift_q, 3)
+        `SLX_TB_STREAM_KEPT(fetch_swap_q, 4)
+        `SLX_TB_STREAM_KEPT(stream_substitute_q, 5)
+        `SLX_TB_STREAM_KEPT(fetch_substitute_q, 6)
+      end else if (idle) begin
+        slx_tb_error($sformatf("core %0d: a word stream runs on an idle stage %s", core, where));
+      end
+
+      slx_tb_scan_dirty[core] += dirty;
+      slx_tb_scan_registers = read;
+    endfunction
+
+    always @(negedge clk) begin
+      if (!slx_tb_scan_watch || ctl.rst_n !== 1'b1) begin
+        held = 1'b0;
+        known = 1'b0;
+        cleared = 0;
+        slx_tb_scan_sample[core] = 1'b0;
+      end else begin
+        if (cleared != 0 && slx_tb_cycle == cleared) begin
+          check("at the end of its clearing", 0);
+          slx_tb_scan_ends[core]++;
+          cleared = 0;
+        end
+        if (slx_tb_scan_sample[core]) begin
+          if (!known) slx_tb_error($sformatf("core %0d: no secret slot to read %s", core, slx_tb_scan_where));
+          else if (held || cleared != 0)
+            slx_tb_error($sformatf("core %0d: slot %0d not yet cleared %s", core, slot, slx_tb_scan_where));
+          else check(slx_tb_scan_where, 1);
+          slx_tb_scan_sample[core] = 1'b0;
+        end
+
+        if (`SLX_TB_STORE(core).stream_active_q === 1'b1 || `SLX_TB_STORE(core).fetch_valid_q === 1'b1)
+          streamed = 1'b1;
+
+        // grant, take, then release or abort
+        if (`SLX_TB_STAGE(core).key_req_valid_o === 1'b1 && `SLX_TB_STAGE(core).key_grant_i === 1'b1) begin
+          if (held || cleared != 0)
+            slx_tb_error($sformatf("core %0d: a second secret slot is granted while slot %0d is followed", core, slot));
+          held = 1'b1;
+          taken = 1'b0;
+          known = 1'b1;
+          slot = `SLX_TB_STAGE(core).key_req_slot_o;
+          ctx = 4'(`SLX_TB_STAGE(core).key_req_ctx_o);
+          key_id = 4'(`SLX_TB_STAGE(core).key_grant_id_i);
+          streamed = 1'b0;
+          stream_before[0] = 64'(`SLX_TB_STORE(core).stream_offset_q);
+          stream_before[1] = 64'(`SLX_TB_STORE(core).stream_shift_q);
+          stream_before[2] = 64'(`SLX_TB_STORE(core).stream_swap_q);
+          stream_before[3] = 64'(`SLX_TB_STORE(core).fetch_shift_q);
+          stream_before[4] = 64'(`SLX_TB_STORE(core).fetch_swap_q);
+          stream_before[5] = 64'(`SLX_TB_STORE(core).stream_substitute_q);
+          stream_before[6] = 64'(`SLX_TB_STORE(core).fetch_substitute_q);
+        end else if (held && !taken && `SLX_TB_STAGE(core).job_take_i === 1'b1 &&
+                     `SLX_TB_STAGE(core).job_o.job.secret === 1'b1 &&
+                     4'(`SLX_TB_STAGE(core).job_o.job.key_id) == key_id) begin
+          taken = 1'b1;
+        end else if (held && !taken && `SLX_TB_STAGE(core).abort_i[ctx] === 1'b1) begin
+          held = 1'b0;
+          cleared = slx_tb_cycle + SlotClearCycles + 1;
+          slx_tb_scan_aborted[core] = 1'b1;
+        end else if (held && taken && `SLX_TB_STAGE(core).release_i === 1'b1) begin
+          held = 1'b0;
+          cleared = slx_tb_cycle + SlotClearCycles + 1;
+          slx_tb_scan_aborted[core] = 1'b0;
+        end
+      end
+    end
+  end
+
+`undef SLX_TB_SCRUBBED
+`undef SLX_TB_STREAM_KEPT

@@ -8,3 +8,9 @@
 
 // Core whose registers the zeroize test reads, relative to tb_slx_top
 `define SLX_TB_CORE(core) u_top.g_core[core].u_core
+
+// Stage units that the scan watch reads, relative to tb_slx_top
+`define SLX_TB_STAGE(core) u_top.g_core[core].u_stage
+`define SLX_TB_INTAKE(core) `SLX_TB_STAGE(core).u_intake
+`define SLX_TB_SLOTS(core) `SLX_TB_STAGE(core).u_slots
+`define SLX_TB_STORE(core) `SLX_TB_STAGE(core).u_store

@@ -3,6 +3,8 @@
 class slx_tb_zero_tests extends slx_tb_key_tests;
 
   localparam int unsigned SECRET_JOBS = 9;  // the secret part of the zeroize vector set
+  localparam int unsigned SCAN_JOBS = 5;  // four secret jobs and one public job in zeroize_scan
+  localparam int unsigned SCAN_LATE = 2500;  // cycles from the final key word to the late read
 
   typedef enum {
     ZERO_END,           // the job runs to its end
@@ -144,6 +146,41 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
     end
   endtask
 
+  // STAGE SCAN REGISTERS
+  task read_scan(int unsigned core, string where);
+    slx_tb_scan_where = where;
+    slx_tb_scan_sample[core] = 1'b1;
+    while (slx_tb_scan_sample[core]) cycles(1);
+  endtask
+
+  // Exactly one secret slot, of the given core, must have been cleared and
+  // read since ends was taken, after an abort when aborted is set.
+  function void check_scans(int target, bit aborted, int unsigned ends[CoresMax], string where);
+    for (int unsigned core = 0; core < env.num_cores; core++) begin
+      int unsigned seen = slx_tb_scan_ends[core] - ends[core];
+      int unsigned expected = int'(core) == target ? 1 : 0;
+      if (seen != expected)
+        slx_tb_error(
+            $sformatf(
+            "%s: %0d secret slots of core %0d read after their clearing, expected %0d", where, seen, core, expected));
+      else if (seen != 0 && slx_tb_scan_aborted[core] != aborted)
+        slx_tb_error($sformatf(
+                     "%s: the slot of core %0d was cleared after %s, expected after %s",
+                     where,
+                     core,
+                     slx_tb_scan_aborted[core] ? "an abort" : "a release",
+                     aborted ? "an abort" : "a release"
+                     ));
+    end
+  endfunction
+
+  // The core whose secret slot has been cleared since ends was taken.
+  function int scan_core(int unsigned ends[CoresMax], string where);
+    for (int unsigned core = 0; core < env.num_cores; core++) if (slx_tb_scan_ends[core] != ends[core]) return core;
+    slx_tb_error($sformatf("%s: no secret slot read after its clearing", where));
+    return -1;
+  endfunction
+
   // ONE SECRET JOB
   // A job aborted in its staging slot may post its record before the slot is
   // cleared, so its staging banks are checked when debug is permitted again.
@@ -159,6 +196,7 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
     longint unsigned start;
     int unsigned clears[CoresMax] = slx_tb_clear_count;
     int unsigned dirty[CoresMax] = slx_tb_clear_dirty;
+    int unsigned ends[CoresMax] = slx_tb_scan_ends;
 
     // public job halted on another core
     if (env.num_cores > 1) begin
@@ -224,6 +262,7 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
       slx_tb_zero_sample = 1'b1;
       while (slx_tb_zero_sample) cycles(1);
       check_banks(1, where, "when debug is permitted");
+      read_scan(secret_core, $sformatf("when debug is permitted (%s)", where));
       check_idle(secret_core, where);
     end
 
@@ -232,6 +271,7 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
     if (ending == ZERO_ABORT_CORE && plan.job.seen_status != ST_ABORTED)
       slx_tb_error($sformatf("%s: the job ended with status %0h before the abort", where, plan.job.seen_status));
     check_clears(secret_core, ending, clears, dirty, where);
+    check_scans(target, ending == ZERO_ABORT_STAGED, ends, where);
 
     // a public job halted right after the secret one, on the same core
     probe = plain("probe");
@@ -257,6 +297,7 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
     key.set_latency(150, 250);
     ctl.debug_en = 1'b1;
     slx_tb_clear_watch = 1'b1;
+    slx_tb_scan_watch = 1'b1;
     wait_ready();
     env.setup(0);
     env.setup(1);
@@ -290,7 +331,124 @@ class slx_tb_zero_tests extends slx_tb_key_tests;
     else
       slx_tb_note($sformatf("zeroize: core %0d offered %0d secret results, %0d registers nonzero", core,
                             slx_tb_clear_count[core], slx_tb_clear_dirty[core]));
+    for (int unsigned core = 0; core < env.num_cores; core++) begin
+      slx_tb_note($sformatf(
+                  "zeroize: core %0d, %0d secret slots read after their clearing, %0d stage registers nonzero",
+                  core,
+                  slx_tb_scan_ends[core],
+                  slx_tb_scan_dirty[core]
+                  ));
+    end
     slx_tb_clear_watch = 1'b0;
+    slx_tb_scan_watch = 1'b0;
+    ctl.debug_en = 1'b0;
+    env.finish();
+    key.finish();
+  endtask
+
+  // SCAN FLAGS OF SECRET WORDS
+  // A secret job alone on the engine, read at the end of its slot's clearing
+  // and again SCAN_LATE cycles after its final key word.
+  task scan_alone(slx_tb_key_plan plan, string where);
+    int unsigned ends[CoresMax] = slx_tb_scan_ends;
+    longint unsigned final_word = slx_tb_cycle;
+    int core;
+    env.submit(0, plan.job);
+    wait_sent(plan, total_words(plan));
+    if (plan.request != null && plan.request.in_cycles.size() != 0) final_word = plan.request.in_cycles[$];
+    env.wait_all(100000);
+    while (slx_tb_cycle < final_word + SCAN_LATE) cycles(1);
+    core = scan_core(ends, where);
+    check_scans(core, 0, ends, where);
+    if (core >= 0) read_scan(core, $sformatf("%0d cycles after the final key word (%s)", SCAN_LATE, where));
+  endtask
+
+  // A secret job staged while a constant-time public job of another context
+  // runs in core 0, and aborted once all its words are in. Every other core
+  // is halted, so both jobs go to the stage of core 0. The secret job must
+  // die untaken, which check_scans confirms.
+  task scan_staged(slx_tb_key_plan plan, slx_tb_job ahead, string where);
+    int unsigned ends[CoresMax] = slx_tb_scan_ends;
+    longint unsigned aborted;
+    bit seen;
+    for (int unsigned core = 1; core < env.num_cores; core++) dbg.halt(core);
+    env.submit(1, ahead);
+    env.wait_operands(ahead, 20000, 0, seen);
+    if (!seen) slx_tb_error($sformatf("%s: no operand read of the public job", where));
+
+    env.submit(0, plan.job);
+    wait_sent(plan, total_words(plan));
+    cycles(20);
+    aborted = slx_tb_cycle;
+    abort_context(0);
+    env.wait_all(100000);
+    slx_tb_note($sformatf("%s: abort at %0d, public record at %0d", where, aborted, ahead.record_cycle));
+    check_scans(0, 1, ends, where);
+    read_scan(0, $sformatf("after the public job (%s)", where));
+    for (int unsigned core = 1; core < env.num_cores; core++) dbg.halt(core, 0);
+  endtask
+
+  // A secret job aborted while it waits for its final key word.
+  task scan_partial(slx_tb_key_plan plan, string where);
+    int unsigned ends[CoresMax] = slx_tb_scan_ends;
+    longint unsigned final_word = slx_tb_cycle;
+    int core;
+    plan.at = total_words(plan) - 1;
+    expect_aborted(plan);
+    env.submit(0, plan.job);
+    wait_sent(plan, plan.at);
+    if (plan.request != null && plan.request.in_cycles.size() != 0) final_word = plan.request.in_cycles[$];
+    cycles(20);
+    abort_context(0);
+    env.wait_all(100000);
+    while (slx_tb_cycle < final_word + SCAN_LATE) cycles(1);
+    core = scan_core(ends, where);
+    check_scans(core, 1, ends, where);
+    if (core >= 0) read_scan(core, $sformatf("%0d cycles after the last key word (%s)", SCAN_LATE, where));
+  endtask
+
+  // The first two secret jobs run with one context enabled and no job after
+  // them. The third and fourth are aborted before any core takes them.
+  task test_zeroize_scan();
+    slx_tb_key_plan plan;
+    bit [31:0] value;
+    if (env.vectors.size() != SCAN_JOBS) begin
+      slx_tb_error($sformatf("zeroize_scan needs %0d jobs, %0d given", SCAN_JOBS, env.vectors.size()));
+      return;
+    end
+    if (env.num_ctx < 2) begin
+      slx_tb_error("zeroize_scan needs two contexts");
+      return;
+    end
+    plain_vectors.push_back(env.vectors.pop_back());
+    mem.set_latency(10, 30);
+    key.set_latency(20, 60);
+    ctl.debug_en = 1'b1;
+    slx_tb_scan_watch = 1'b1;
+    wait_ready();
+    env.setup(0);
+    lite.read_ok(REG_STATUS, value);
+    if (value[3:1] != 3'b011)
+      slx_tb_error($sformatf("zeroize_scan: STATUS %h, expected strap set and lock clear", value));
+
+    scan_alone(secret("secret, alone"), "zeroize_scan, alone");
+    scan_alone(secret("secret, final word above w"), "zeroize_scan, final word above w");
+    env.setup(1);
+    plan = secret("secret, staged behind a running job");
+    expect_aborted(plan);
+    scan_staged(plan, plain("public, holds the core"), "zeroize_scan, aborted while staged");
+    scan_partial(secret("secret, aborted before its final word", KEY_PARTIAL),
+                 "zeroize_scan, aborted before its final word");
+
+    for (int unsigned core = 0; core < env.num_cores; core++) begin
+      slx_tb_note($sformatf(
+                  "zeroize_scan: core %0d, %0d secret slots read after their clearing, %0d stage registers nonzero",
+                  core,
+                  slx_tb_scan_ends[core],
+                  slx_tb_scan_dirty[core]
+                  ));
+    end
+    slx_tb_scan_watch = 1'b0;
     ctl.debug_en = 1'b0;
     env.finish();
     key.finish();
