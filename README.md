@@ -183,10 +183,10 @@ unless its row says otherwise.
 | Same at W = 64 | at least 99% | 100.00% (296 of 296), and 176 of 176 named points | `make ci` (`make test`, `faults_w64`), `make faults` |
 | Iteration path at W = 1,024, `slx_red_bezout` and `slx_red` timed alone, slow corner, before placement | slack at least 0 at 1,739 ps | +995.3 ps from the select copies, +1,014.5 ps state to state (Bezout), +920.1 ps worst of `slx_red` | `make synth` |
 | `slx_ctl` control path at W = 1,024 timed alone | slack at least 0 at 1,739 ps | +373.7 ps, from the bit lengths at 30% input delay | `make synth` |
-| Worst setup slack, `slx_top` W = 128 one core (253,051 cells), slow corner, before placement | at least 0 | +181.6 ps (`state_q` of `slx_seq` to `res_sum_q` of `slx_chk`), no failing endpoint | the `syn/synth.sh` step of the gate-level run of `make pnr` (`make synth` runs the same step and was not rerun on this RTL) |
+| Worst setup slack, `slx_top` W = 128 one core (254,386 cells), slow corner, before placement | at least 0 | +181.6 ps (`state_q` of `slx_seq` to `res_sum_q` of `slx_chk`), no failing endpoint | the `syn/synth.sh` step of the gate-level run of `make pnr` (`make synth` runs the same step and was not rerun on this RTL) |
 | Worst setup slack, `slx_core` W = 128 with the Bezout variables as black boxes (65,459 cells), slow corner, before placement | at least 0 | +199.4 ps, no failing endpoint | `make synth` |
-| Whole engine at W = 1,024 with two cores (550,015 cells), with every carry-save adder (`slx_csa`, in `slx_red`, the Bezout variables and the 64-bit lanes of `slx_cpa`) and the Bezout variables as black boxes, stock abc script, slow corner, before placement | slack at least 0 at 1,739 ps | +23.9 ps (`aw_addr_q` of `slx_regs` to the context configuration `cfg_o` of `slx_regs_ctx`), no failing endpoint. The boxed logic is timed by the W = 1,024 rows above and the `slx_cpa` layout | `make synth` (`synth_top_w1024_c2`) |
-| Whole engine at W = 1,024 with two cores mapped whole with its hierarchy kept (1,500,158 cells, 101,127 flops), under the lighter abc script of the wide datapath | slack at least 0 at 1,739 ps | +51.1 ps (`pc_q` of `slx_seq` to `res_sum_q` of `slx_chk`), no failing endpoint | `make synth` (`synth_top_w1024_c2_fast`) |
+| Whole engine at W = 1,024 with two cores (551,296 cells), with every carry-save adder (`slx_csa`, in `slx_red`, the Bezout variables and the 64-bit lanes of `slx_cpa`) and the Bezout variables as black boxes, stock abc script, slow corner, before placement | slack at least 0 at 1,739 ps | missed: -39.2 ps, 38 failing endpoints, all on the write path from `aw_addr_q` of `slx_regs` to the context configuration `cfg_o` of `slx_regs_ctx` (see the known issues). The boxed logic is timed by the W = 1,024 rows above and the `slx_cpa` layout | `make synth` (`synth_top_w1024_c2`) |
+| Whole engine at W = 1,024 with two cores mapped whole with its hierarchy kept (1,500,060 cells, 101,125 flops), under the lighter abc script of the wide datapath | slack at least 0 at 1,739 ps | +47.0 ps (`read_ptr_q` of the key word FIFO of `slx_key` to `key_req_words_o` of `slx_stage_slots`), no failing endpoint | `make synth` (`synth_top_w1024_c2_fast`) |
 | Layout, every unit at its `make pnr` size, one 575 MHz clock (1,739 ps) with minimum and maximum delays on every port: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | met by every unit in the table below | `make pnr` |
 | Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` (`scripts/gate.sh`) |
 | Proofs at W = 8 to 16 | proved, bounded proofs with their depth | every proof of the table below passes apart from the `ring` task of `order_pdr`, an unbounded attempt beside the bounded and k-induction ordering proofs, which is undecided. The two Bezout invariants are closed at W = 8, 12 and 16 by the chain of load, step, run, hold and ring-step proofs in the test plan, not by one proof | `make formal`, `make formal-ci` |
@@ -206,7 +206,7 @@ tap, fill and hold buffer cells):
 | `slx_key` | one core | 7,841 | +33.7 | +7.5 | +358.6 | +31.4 | 0 |
 | `slx_dma` | one core | 30,628 | +249.4 | +4.1 | +449.8 | +24.0 | 0 |
 | `slx_regs` | W = 128 | 52,322 | +22.5 | +6.7 | +624.4 | +39.2 | 0 |
-| `slx_stage` | W = 128 | 52,103 | +134.6 | +1.1 | +408.9 | +16.1 | 0 |
+| `slx_stage` | W = 128 | 51,688 | +169.9 | +1.8 | +409.5 | +21.7 | 0 |
 | `slx_ring` | W = 128 | 78,405 | +124.8 | +2.6 | +368.0 | +27.7 | 0 |
 | `slx_cpl` | W = 128 | 149,794 | +115.8 | +9.9 | +644.2 | +43.5 | 0 |
 | `slx_ctl` | W = 64 | 5,905 | +27.9 | +7.0 | +492.4 | +24.0 | 0 |
