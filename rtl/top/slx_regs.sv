@@ -84,19 +84,19 @@ module slx_regs
   // WRITE CHANNELS
   // Address and data are held until both have arrived, and the write is performed in the
   // following cycle against the context status of that cycle.
-  logic                           aw_held_q;
-  logic      [  LiteAddrBits-1:2] aw_addr_q;
-  logic                           w_held_q;
-  logic      [       RegBits-1:0] w_data_q;
-  logic      [LiteDataBits/8-1:0] w_strb_q;
-  logic                           b_valid_q;
-  axi_resp_e                      b_resp_q;
-  logic                           aw_take;
-  logic                           w_take;
-  logic                           write_held;
-  logic                           write_fire;
-  logic                           write_late;  // performed a cycle after it is held
-  logic                           late_first_q;  // late write in its first held cycle
+  logic                               aw_held_q;
+  regs_decoded_t                      wr_q;  // address decoded as AW is taken
+  logic                               w_held_q;
+  logic          [       RegBits-1:0] w_data_q;
+  logic          [LiteDataBits/8-1:0] w_strb_q;
+  logic                               b_valid_q;
+  axi_resp_e                          b_resp_q;
+  logic                               aw_take;
+  logic                               w_take;
+  logic                               write_held;
+  logic                               write_fire;
+  logic                               write_late;  // performed a cycle after it is held
+  logic                               late_first_q;  // late write in its first held cycle
 
   assign axil_rsp_o.aw_ready = active_q && !aw_held_q && !b_valid_q;
   assign axil_rsp_o.w_ready = active_q && !w_held_q && !b_valid_q;
@@ -104,18 +104,15 @@ module slx_regs
   assign w_take = axil_req_i.w_valid && axil_rsp_o.w_ready;
   assign write_held = aw_held_q && w_held_q && !b_valid_q;
 
-  // WRITE DECODE AND CHECKS
-  regs_decoded_t wr;
-  logic          ctx_disabled;
-  logic          ctx_ctrl_ok;
-  logic          pointer_ok;
-  logic          pointer_error;
-  logic          named_permitted;  // core named by a DBG_CTRL write
-  logic          sel_permitted;
-  logic          write_ok;  // accepted, answered OKAY
-  logic          write_bad_pointer;
-
-  assign wr = regs_decode(aw_addr_q, NUM_CTX);
+  // WRITE CHECKS
+  logic ctx_disabled;
+  logic ctx_ctrl_ok;
+  logic pointer_ok;
+  logic pointer_error;
+  logic named_permitted;  // core named by a DBG_CTRL write
+  logic sel_permitted;
+  logic write_ok;  // accepted, answered OKAY
+  logic write_bad_pointer;
 
   // A DBG_CTRL write is performed a cycle late. By then a secret job that slx_ring
   // picked a cycle earlier shows in the permission check, and a halt being set
@@ -123,15 +120,15 @@ module slx_regs
   // Doorbell and completion-head writes are checked in their first held cycle and
   // performed in the next from the registered result, to keep the ring status off
   // the configuration enables.
-  assign write_late = wr.target == REG_DBG_CTRL || wr.target == REG_SQ_TAIL ||
-                      wr.target == REG_CQ_HEAD;
+  assign write_late = wr_q.target == REG_DBG_CTRL || wr_q.target == REG_SQ_TAIL ||
+                      wr_q.target == REG_CQ_HEAD;
   assign write_fire = write_held && (!write_late || late_first_q);
 
   always_comb begin
     write_ok = 1'b0;
     write_bad_pointer = 1'b0;
     if (w_strb_q == '1) begin
-      unique case (wr.target)
+      unique case (wr_q.target)
         REG_CTRL, REG_IRQ_STATUS, REG_IRQ_MASK, REG_COAL_COUNT, REG_COAL_TIMEOUT, REG_KEY_TIMEOUT:
         write_ok = 1'b1;
         REG_SQ_BASE_LO: write_ok = ctx_disabled && (w_data_q[5:0] == '0);
@@ -146,7 +143,7 @@ module slx_regs
         default: write_ok = 1'b0;
       endcase
     end
-    if (wr.debug && !(wr.target == REG_DBG_CTRL ? named_permitted : sel_permitted)) begin
+    if (wr_q.debug && !(wr_q.target == REG_DBG_CTRL ? named_permitted : sel_permitted)) begin
       write_ok = 1'b0;
     end
   end
@@ -159,10 +156,15 @@ module slx_regs
       b_valid_q <= 1'b0;
       b_resp_q <= RESP_OKAY;
       late_first_q <= 1'b0;
+      wr_q <= '{target: REG_NONE, index: '0, debug: 1'b0};
     end else begin
       late_first_q <= write_held && write_late && !late_first_q;
-      if (aw_take) aw_held_q <= 1'b1;
-      else if (write_fire) aw_held_q <= 1'b0;
+      if (aw_take) begin
+        aw_held_q <= 1'b1;
+        wr_q <= regs_decode(axil_req_i.aw_addr[LiteAddrBits-1:2], NUM_CTX);
+      end else if (write_fire) begin
+        aw_held_q <= 1'b0;
+      end
       if (w_take) w_held_q <= 1'b1;
       else if (write_fire) w_held_q <= 1'b0;
       if (write_fire) begin
@@ -175,7 +177,6 @@ module slx_regs
   end
 
   always_ff @(posedge clk_i) begin
-    if (aw_take) aw_addr_q <= axil_req_i.aw_addr[LiteAddrBits-1:2];
     if (w_take) begin
       w_data_q <= axil_req_i.w_data;
       w_strb_q <= axil_req_i.w_strb;
@@ -202,7 +203,7 @@ module slx_regs
     irq_set = '0;
     irq_set[NUM_CTX-1:0] = irq_done_i;
     irq_set[IrqErrorBit+:NUM_CTX] = irq_error_i | error_entry;
-    irq_clear = (write_global && wr.target == REG_IRQ_STATUS) ? w_data_q : '0;
+    irq_clear = (write_global && wr_q.target == REG_IRQ_STATUS) ? w_data_q : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -218,7 +219,7 @@ module slx_regs
       active_q <= 1'b1;
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
       if (write_global) begin
-        unique case (wr.target)
+        unique case (wr_q.target)
           REG_CTRL: lock_q <= lock_q | w_data_q[0];
           REG_IRQ_MASK: irq_mask_q <= w_data_q;
           REG_COAL_COUNT: coal_count_q <= w_data_q[7:0];
@@ -276,7 +277,7 @@ module slx_regs
   ) u_ctx (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .wr_i           (wr),
+      .wr_i           (wr_q),
       .data_i         (w_data_q),
       .lock_i         (lock_q),
       .check_i        (write_held && !late_first_q),
@@ -315,9 +316,9 @@ module slx_regs
       .permitted_i      (debug_permitted),
       .core_secret_i    (core_secret_i),
       .secret_offer_i   (secret_offer_i),
-      .ctrl_write_i     (write_global && wr.target == REG_DBG_CTRL),
-      .ctrl_pending_i   (late_first_q && wr.target == REG_DBG_CTRL),
-      .select_write_i   (write_global && wr.target == REG_DBG_SELECT),
+      .ctrl_write_i     (write_global && wr_q.target == REG_DBG_CTRL),
+      .ctrl_pending_i   (late_first_q && wr_q.target == REG_DBG_CTRL),
+      .select_write_i   (write_global && wr_q.target == REG_DBG_SELECT),
       .data_i           (w_data_q),
       .named_permitted_o(named_permitted),
       .sel_permitted_o  (sel_permitted),
