@@ -188,6 +188,11 @@ faults:
 # engine at W = 1,024 is mapped with its hierarchy kept, once with the wide
 # adder trees and Bezout variables as black boxes under the stock abc script,
 # and once whole under the lighter one.
+SYNTH_CHECKS := synth_ctl_w1024 synth_bezout_w1024 synth_red_w1024 synth_core_w128 \
+	synth_top_w128_c1 synth_top_w1024_c2 synth_top_w1024_c2_fast
+
+# make synth and make pnr fail on every failing check, known issue or not,
+# and on a check of their list that recorded no result.
 synth: results-clear
 	@$(RUN) synth_ctl_w1024 syn/synth.sh slx_ctl rtl/common.f rtl/core.f W=1024
 	@$(RUN) synth_bezout_w1024 env SYNTH_ABC=fast syn/synth.sh slx_red_bezout rtl/common.f rtl/core.f W=1024
@@ -196,7 +201,7 @@ synth: results-clear
 	@$(RUN) synth_top_w128_c1 syn/synth.sh slx_top rtl/top.f W=128 NUM_CORES=1
 	@$(RUN) synth_top_w1024_c2 env SYNTH_HIER=1 SYNTH_BLACKBOX="slx_red_bezout slx_csa" syn/synth.sh slx_top rtl/top.f W=1024 NUM_CORES=2
 	@$(RUN) synth_top_w1024_c2_fast env SYNTH_HIER=1 SYNTH_ABC=fast syn/synth.sh slx_top rtl/top.f W=1024 NUM_CORES=2
-	@scripts/summary.sh
+	@scripts/summary.sh --strict $(SYNTH_CHECKS)
 
 nct:
 	@$(PYTHON) dv/model/nct_study.py
@@ -208,7 +213,7 @@ PNR_UNITS := slx_key slx_dma slx_regs slx_stage slx_ring slx_cpl slx_dbg slx_ctl
 pnr: results-clear
 	@for unit in $(PNR_UNITS); do $(RUN) pnr_$$unit scripts/pnr.sh $$unit; done
 	@$(RUN) gate_top_w128 scripts/gate.sh
-	@scripts/summary.sh
+	@scripts/summary.sh --strict $(addprefix pnr_,$(PNR_UNITS)) gate_top_w128
 
 clean:
 	rm -rf $(BUILD)

@@ -4,7 +4,8 @@ Known issues
 This is the one list of targets not met, checks that fail or have not run,
 and weaknesses found in the design and its verification. A failing check is
 named here as ``check:NAME``, and the test summary reports it without failing
-the run. Every unit and feature of the requirements is built.
+the run. ``make synth`` and ``make pnr`` fail on it all the same. Every unit
+and feature of the requirements is built.
 
 Release status
 --------------

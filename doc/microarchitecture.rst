@@ -957,8 +957,9 @@ Timing and layout
 The engine runs on one 575 MHz clock (1,739 ps). ``make synth`` runs
 ``syn/synth.sh`` once for each check below. The script maps the design with
 Yosys to the ASAP7 RVT cells, times it with OpenSTA at the slow corner before
-placement (ideal clock, no wire load) and fails on a failing endpoint. The
-worst slack of every check is given with the measured results of the README.
+placement (ideal clock, no wire load) and fails on a failing endpoint, or
+on a worst slack of INF, which means that no path was timed. The worst slack
+of every check is given with the measured results of the README.
 
 ===========================  ==================  ====================  ==============================================
 Check                        Top                 Parameters            Settings
@@ -1008,15 +1009,21 @@ the period in the unit runs.
 The layout flow (``make pnr``) takes one unit at a time through the stock
 OpenROAD flow from ``syn/config.mk`` and ``syn/constraint.sdc``, with
 ``DESIGN`` naming the unit, and ``scripts/pnr_check.py`` fails a unit on a
-missing figure, an unrouted net, a router DRC violation or a negative setup
-or hold slack at WC or BC. The units of ``slx_core`` run at W = 64, because
-``slx_core`` at that width is already 74,156 cells. Six AO and OA cell
-families are left out of synthesis for every unit. Their five or six input
-pins sit on the gate pitch and reach three or four M2 tracks each, and the
-stubs of neighbouring pins meet end to end, which made M2 end-of-line
-keep-out the largest class of first-pass routing violations. In
-``slx_ctl`` this cut the routing CPU time from 10.6 to 6.5 minutes at the
-same area.
+missing figure, an unrouted net, a router DRC violation, a negative setup
+or hold slack at WC or BC, or a slack of INF, which means that no path was
+timed. It also reads the constraints that the flow writes with the routed
+netlist, and fails a unit where a port bit other than the clock lacks an
+explicit minimum or maximum delay, because such a port drops out of the
+slack figures without a warning. ``make synth`` and ``make pnr`` fail on
+every failing check, including one that the known issues name.
+
+The units of ``slx_core`` run at W = 64, because ``slx_core`` at that width
+is already 74,156 cells. Six AO and OA cell families are left out of
+synthesis for every unit. Their five or six input pins sit on the gate pitch
+and reach three or four M2 tracks each, and the stubs of neighbouring pins
+meet end to end, which made M2 end-of-line keep-out the largest class of
+first-pass routing violations. In ``slx_ctl`` this cut the routing CPU time
+from 10.6 to 6.5 minutes at the same area.
 
 The unit constraints differ from a chip boundary in five ways:
 

@@ -10,7 +10,7 @@ mkdir -p "$work/src"
 cp -r rtl syn "$work/src/"
 
 make -C "$FLOW_HOME" DESIGN_CONFIG="$work/src/syn/config.mk" DESIGN="$unit" \
-  SLX_ROOT="$work/src" WORK_HOME="$work" NUM_CORES="${NUM_CORES:-3}" >"$work/flow.log" 2>&1 || {
+  SLX_ROOT="$work/src" WORK_HOME="$work" NUM_CORES="${NUM_CORES:-$(nproc)}" >"$work/flow.log" 2>&1 || {
   tail -n 20 "$work/flow.log"
   exit 1
 }

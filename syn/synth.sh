@@ -203,4 +203,7 @@ sta -no_splash -exit "$out/sta.tcl" >"$out/sta.log" 2>&1
 } >"$out/report.txt"
 cat "$out/report.txt"
 
-awk '/^failing endpoints/ { exit $3 > 0 }' "$out/timing.txt"
+# VERDICT
+# A worst slack of INF means that no path was timed.
+awk '/^worst slack max / { slack = $4 } /^failing endpoints / { failing = $3 }
+     END { exit !(slack ~ /^-?[0-9]+(\.[0-9]+)?$/ && failing == "0") }' "$out/timing.txt"

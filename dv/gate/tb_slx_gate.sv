@@ -440,6 +440,12 @@ module tb_slx_gate;
 
   initial begin
     $readmemh("dv/tests/cases/gate_xgcd_w128.hex", expected);
+    foreach (expected[i]) begin
+      if ($isunknown(expected[i])) begin
+        errors++;
+        $display("expected value %0d not read", i);
+      end
+    end
     for (int beat = 0; beat < MemoryBeats; beat++) memory[beat] = '0;
 
     // descriptor, ring index 0

@@ -79,9 +79,11 @@ target checks of `make test`. The model tests, `elab`, the quick proofs of
 `make formal-ci` and `mutant-proofs` are single-threaded, so they run in a
 second lane beside the simulations. `mutants` follows, and the run ends with
 a line of passed and failed checks. A failing check that
-`doc/known_issues.rst` names is reported there and does not fail the run. It
-needs Verilator 5, slang, Yosys with read_slang, Python 3.11 and GNU make,
-and it uses ccache where it is installed. `.ci/run` installs ccache if it is
+`doc/known_issues.rst` names is reported there and does not fail the run.
+`make synth` and `make pnr` fail on every failing check, named there or not,
+and on a check of theirs that recorded no result. `make ci` needs
+Verilator 5, slang, Yosys with read_slang, Python 3.11 and GNU make, and it
+uses ccache where it is installed. `.ci/run` installs ccache if it is
 missing.
 
 `make ci` must finish within 60 minutes on two cores. `.ci/run` on a
