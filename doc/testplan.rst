@@ -95,6 +95,10 @@ Feature or rule                                    Test                Cover poi
 =================================================  ==================  ==========================================================
 Job flow from doorbell to record                   smoke               XGCD and INV, fast and constant-time
 Register map, reset values, refused accesses       regs                unmapped, RO, partial strobe, misaligned base, lock
+Register writes with AW and W apart                regs_order          W up to 6 ahead, AW up to 5 ahead, B held with the next
+                                                                       write offered, read-back of the context and its neighbour,
+                                                                       past NUM_CTX, partial strobes, debug window, a refused
+                                                                       pointer then another context, clear with AW 6 ahead, lock
 Corner operands                                    directed            a0 = b0, a0 = 1, all ones, power of two up to 2^(w-1)
 Random jobs over contexts with stalls              random_jobs         4 contexts, mixed ring sizes and weights, 48 jobs
 Zero operands, bits above w, both even             bad_operands        each in both modes and opcodes, RANGE_ERROR over zero

@@ -7,6 +7,7 @@ typedef class slx_tb_key_out_tests;
 typedef class slx_tb_key_out_edge_tests;
 typedef class slx_tb_record_tests;
 typedef class slx_tb_race_tests;
+typedef class slx_tb_regs_tests;
 
 class slx_tb_tests;
 
@@ -98,6 +99,10 @@ class slx_tb_tests;
       "abort_pointer_race": begin
         slx_tb_race_tests pointer_tests = new(env, ctl, rng.next32());
         pointer_tests.run(name);
+      end
+      "regs_order": begin
+        slx_tb_regs_tests regs_tests = new(env, ctl, rng.next32());
+        regs_tests.run(name);
       end
       default: slx_tb_error($sformatf("unknown test %s", name));
     endcase
@@ -1323,3 +1328,4 @@ endclass
 `include "slx_tb_key_out_edge.svh"
 `include "slx_tb_record_tests.svh"
 `include "slx_tb_race_tests.svh"
+`include "slx_tb_regs_order.svh"
