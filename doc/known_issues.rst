@@ -23,15 +23,14 @@ Layout
 
 - ``slx_core`` is laid out unit by unit at W = 64. The paths between its
   units are timed only by ``make synth``.
-- ``synth_top_w1024_c2`` of ``make synth`` misses the clock on the final
-  RTL by 39.2 ps, with 38 failing endpoints, all on the register write path
-  of ``slx_regs`` from ``aw_addr_q`` through the context decode and the
-  pointer check to ``cfg_o`` of ``slx_regs_ctx``. Earlier runs of this
-  check, with the same ``slx_regs`` RTL and only ``slx_stage`` different,
-  met the clock on this path by +23.9 ps and +27.9 ps, so its mapping moves
-  by tens of picoseconds with changes elsewhere in the engine. The path has
-  not been shortened in the RTL. The lighter-mapping run of the whole
-  engine meets the clock, and ``slx_regs`` meets it in layout at W = 128.
+- The paths between the units of ``slx_top`` are likewise timed only by
+  ``make synth``, before placement. Its tightest paths at W = 1,024 run
+  from the state of ``slx_seq`` into the residue fold of ``slx_chk``, with
+  +66.7 ps under the stock mapping, and from the key word FIFO of
+  ``slx_key`` to the key requests of ``slx_stage``, with +68.7 ps under the
+  lighter one. The stock mapping gave the first group +39.0 ps on the RTL
+  before the last ``slx_regs`` change, with ``slx_seq`` and ``slx_chk``
+  unchanged, so the margin is thin.
 
 Proofs not closed
 -----------------

@@ -185,10 +185,10 @@ unless its row says otherwise.
 | Same at W = 64 | at least 99% | 100.00% (296 of 296), and 176 of 176 named points | `make ci` (`make test`, `faults_w64`), `make faults` |
 | Iteration path at W = 1,024, `slx_red_bezout` and `slx_red` timed alone, slow corner, before placement | slack at least 0 at 1,739 ps | +995.3 ps from the select copies, +1,014.5 ps state to state (Bezout), +920.1 ps worst of `slx_red` | `make synth` |
 | `slx_ctl` control path at W = 1,024 timed alone | slack at least 0 at 1,739 ps | +373.7 ps, from the bit lengths at 30% input delay | `make synth` |
-| Worst setup slack, `slx_top` W = 128 one core (254,386 cells), slow corner, before placement | at least 0 | +181.6 ps (`state_q` of `slx_seq` to `res_sum_q` of `slx_chk`), no failing endpoint | the `syn/synth.sh` step of the gate-level run of `make pnr` (`make synth` runs the same step and was not rerun on this RTL) |
+| Worst setup slack, `slx_top` W = 128 one core (253,255 cells), slow corner, before placement | at least 0 | +143.2 ps (`state_q` of `slx_seq` to `res_sum_q` of `slx_chk`), no failing endpoint | `make synth` (`synth_top_w128_c1`) |
 | Worst setup slack, `slx_core` W = 128 with the Bezout variables as black boxes (65,459 cells), slow corner, before placement | at least 0 | +199.4 ps, no failing endpoint | `make synth` |
-| Whole engine at W = 1,024 with two cores (551,296 cells), with every carry-save adder (`slx_csa`, in `slx_red`, the Bezout variables and the 64-bit lanes of `slx_cpa`) and the Bezout variables as black boxes, stock abc script, slow corner, before placement | slack at least 0 at 1,739 ps | missed: -39.2 ps, 38 failing endpoints, all on the write path from `aw_addr_q` of `slx_regs` to the context configuration `cfg_o` of `slx_regs_ctx` (see the known issues). The boxed logic is timed by the W = 1,024 rows above and the `slx_cpa` layout | `make synth` (`synth_top_w1024_c2`) |
-| Whole engine at W = 1,024 with two cores mapped whole with its hierarchy kept (1,500,060 cells, 101,125 flops), under the lighter abc script of the wide datapath | slack at least 0 at 1,739 ps | +47.0 ps (`read_ptr_q` of the key word FIFO of `slx_key` to `key_req_words_o` of `slx_stage_slots`), no failing endpoint | `make synth` (`synth_top_w1024_c2_fast`) |
+| Whole engine at W = 1,024 with two cores (549,654 cells), with every carry-save adder (`slx_csa`, in `slx_red`, the Bezout variables and the 64-bit lanes of `slx_cpa`) and the Bezout variables as black boxes, stock abc script, slow corner, before placement | slack at least 0 at 1,739 ps | +66.7 ps (`pc_q` of `slx_seq` to `res_sum_q` of `slx_chk`), no failing endpoint. The register write path of `slx_regs` has +279.1 ps. The boxed logic is timed by the W = 1,024 rows above and the `slx_cpa` layout | `make synth` (`synth_top_w1024_c2`) |
+| Whole engine at W = 1,024 with two cores mapped whole with its hierarchy kept (1,500,516 cells, 101,121 flops), under the lighter abc script of the wide datapath | slack at least 0 at 1,739 ps | +68.7 ps (`read_ptr_q` of the key word FIFO of `slx_key` to `key_req_words_o` of `slx_stage_slots`), no failing endpoint | `make synth` (`synth_top_w1024_c2_fast`) |
 | Layout, every unit at its `make pnr` size, one 575 MHz clock (1,739 ps) with minimum and maximum delays on every port: routed, no router DRC, setup and hold slack at WC and BC | all routed, 0 violations, at least 0 | met by every unit in the table below | `make pnr` |
 | Gate-level `slx_top` W = 128 one core: control outputs known from X, one XGCD job | known, job passes | met. Every control output is known from X through reset and configuration, and the job passes from two random power-up states of the flops without reset (not from X) | `make pnr` (`scripts/gate.sh`) |
 | Proofs at W = 8 to 16 | proved, bounded proofs with their depth | every proof of the table below passes apart from the `ring` task of `order_pdr`, an unbounded attempt beside the bounded and k-induction ordering proofs, which is undecided. The two Bezout invariants are closed at W = 8, 12 and 16 by the chain of load, step, run, hold and ring-step proofs in the test plan, not by one proof | `make formal`, `make formal-ci` |
