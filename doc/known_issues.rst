@@ -10,10 +10,10 @@ and feature of the requirements is built.
 Release status
 --------------
 
-Release 1.0 is declared on this RTL. Every unit lays out clean with ``make
-pnr`` on the final RTL and the committed ``syn/config.mk``, the
-constant-time proof passes on the final core RTL, and every feature of the
-requirements is built. Nothing listed here is known to corrupt a result,
+Release 1.0 is declared on this RTL. Every unit lays out clean with the
+steps of ``make pnr`` on the final RTL and the committed ``syn/config.mk``,
+``make synth`` passes, the constant-time proof passes on the final core
+RTL, and every feature of the requirements is built. Nothing listed here is known to corrupt a result,
 hang the engine or stop one context for another. A key manager that stops
 taking result words loses the packets that reach their deadline, which the
 interface specification gives as the result timeout.

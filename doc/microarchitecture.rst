@@ -157,9 +157,10 @@ the next cycle. The write address is decoded in the cycle that AW is taken
 and held in decoded form (target, context and debug window), because the
 decode of a held address, the context select that fans out over the
 configuration of every context and the write checks were together too long
-a path to the configuration flops at W = 1,024 with eight contexts. The doorbell and completion-head checks run the context
-status of ``slx_ring`` through a subtraction and a compare, which is too long
-a path to also drive the enables of the configuration flops at 575 MHz. We
+a path to the configuration flops at W = 1,024 with eight contexts. The
+doorbell and completion-head checks run the context status of ``slx_ring``
+through a subtraction and a compare, which is too long a path to also drive
+the enables of the configuration flops at 575 MHz. We
 therefore register the result of the check and perform these writes one
 cycle later, from the registered result. DBG_CTRL writes take the same extra
 cycle for the halt rule.

@@ -1,8 +1,7 @@
 #!/usr/bin/env bash
 # Counts the recorded checks. A failing check that the known-issues list
-# names as ``check:NAME`` is reported but does not fail the run.
-# With --strict NAME..., every failing check fails the run, and so does a
-# NAME that recorded no result.
+# names as ``check:NAME`` is reported but does not fail the run, except
+# under --strict, where the checks named after it must also be recorded.
 set -u
 results=build/results.txt
 strict=0

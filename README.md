@@ -201,13 +201,17 @@ unless its row says otherwise.
 
 The layout of each unit, with `scripts/pnr.sh UNIT` on the final RTL and
 the committed `syn/config.mk` (slacks in picoseconds, instances including
-tap, fill and hold buffer cells):
+tap, fill and hold buffer cells). These are the steps that `make pnr`
+runs, each checked by `scripts/pnr_check.py`, but they were run as separate
+jobs and not as one `make pnr`. The detailed routing of `slx_cpl` peaks at
+19.4 GB, so `make pnr` lays out one unit at a time and needs a machine with
+24 GB and no other large job beside it.
 
 | Unit | Size | Instances | Setup WC | Hold BC | Setup BC | Hold WC | Router violations |
 |---|---|---|---|---|---|---|---|
 | `slx_key` | one core | 7,841 | +33.7 | +7.5 | +358.6 | +31.4 | 0 |
 | `slx_dma` | one core | 30,628 | +249.4 | +4.1 | +449.8 | +24.0 | 0 |
-| `slx_regs` | W = 128 | 52,322 | +22.5 | +6.7 | +624.4 | +39.2 | 0 |
+| `slx_regs` | W = 128 | 51,077 | +27.6 | +5.5 | +646.3 | +48.0 | 0 |
 | `slx_stage` | W = 128 | 51,688 | +169.9 | +1.8 | +409.5 | +21.7 | 0 |
 | `slx_ring` | W = 128 | 78,405 | +124.8 | +2.6 | +368.0 | +27.7 | 0 |
 | `slx_cpl` | W = 128 | 149,794 | +115.8 | +9.9 | +644.2 | +43.5 | 0 |
