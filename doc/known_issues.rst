@@ -32,6 +32,17 @@ Layout
   before the last ``slx_regs`` change, with ``slx_seq`` and ``slx_chk``
   unchanged, so the margin is thin.
 
+Run time
+--------
+
+- ``make ci`` on the final RTL and tests took 67 minutes (4,043 s) in
+  ``.ci/run`` pinned to two cores, past its limit of 60 minutes. An earlier
+  run of the same checks less the new register test took 31 minutes. A
+  layout of ``slx_ring`` ran on the other cores of the machine during the
+  first 18 minutes of the slow run, and the mutant stage alone took
+  1,120 s. The run was not repeated on an idle machine before this list
+  was written, so the cause of the difference is not known.
+
 Proofs not closed
 -----------------
 

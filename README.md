@@ -88,8 +88,10 @@ missing.
 
 `make ci` must finish within 60 minutes on two cores. `.ci/run` on a
 clean clone of the final RTL and tests with an empty HOME, pinned to two
-cores of an 8-core machine (`taskset -c 0,1`, so `JOBS` is 2), passed 486
-checks and failed none in 31 minutes (1,854 s).
+cores of an 8-core machine (`taskset -c 0,1`, so `JOBS` is 2), passed 490
+checks and failed none in 67 minutes (4,043 s), past the 60-minute
+limit. A layout ran on other cores of the machine for its first 18 minutes.
+The known issues list this.
 `JOBS` defaults to the number of cores that `nproc` reports. Every check
 writes its elapsed seconds to `build/times.txt`. The Verilator C++ builds go
 through ccache with the cache in `build/ccache`, so the runtime library and
@@ -175,7 +177,7 @@ unless its row says otherwise.
 | Results of all 65,536 pairs at W = 8, XGCD and INV, fast and constant-time, against the model bit-exactly (coefficients, inverse, iteration count) and `math.gcd`, `pow` and the identity in exact integers | every job passes | 262,144 jobs in the fast shards and 262,144 in the constant-time shards, 0 failed | `make ci` (`make test`, `core_exhaustive_W8_*`) |
 | Corner sets at the core: a common power of two up to 2^(W-1), a0 = b0, a0 = 1, all-ones at full width, W = 8 to 1,024 | every job passes | 54 runs of the `corners_W*` sets (fast, constant-time, abort, reset, upset and secret variants) passed | `make ci` (`make test`, `core_corners_*`) |
 | SLVERR on the last operand beat of one context while another context's secret job runs, and an abort with one job in a core and one staged | defined status, other contexts exact | `key_slverr` passes at W = 64 and 256 with one and two cores, and `abort` on every build of the list, W = 64 to 2,048 | `make ci` (`make test`) |
-| Parameter range at the top level: W = 64, 256, 512, 1,024 and 2,048, one to four cores, one to sixteen contexts (`dv/top/configs.list`) | every test passes | 291 top-level checks passed on 10 builds | `make ci` (`make test`) |
+| Parameter range at the top level: W = 64, 256, 512, 1,024 and 2,048, one to four cores, one to sixteen contexts (`dv/top/configs.list`) | every test passes | 300 top-level checks passed on 10 builds | `make ci` (`make test`) |
 | Constant-time cycle count, all 65,536 pairs at W = 8, XGCD and INV | identical | 78 and 82 cycles, one value each | `make perf` |
 | Constant-time cycle count, seeded sets at w = 256 and 1,024 | identical | one value per opcode and width | `make perf` |
 | Constant-time update cycles N_ct(w) | at most 1.75*w | floor(1.75*w): 14, 448, 1,792 at w = 8, 256, 1,024 | `make perf`, `make nct` |
@@ -194,10 +196,10 @@ unless its row says otherwise.
 | Proofs at W = 8 to 16 | proved, bounded proofs with their depth | every proof of the table below passes apart from the `ring` task of `order_pdr`, an unbounded attempt beside the bounded and k-induction ordering proofs, which is undecided. The two Bezout invariants are closed at W = 8, 12 and 16 by the chain of load, step, run, hold and ring-step proofs in the test plan, not by one proof | `make formal`, `make formal-ci` |
 | A core's wait for a result slot behind a key manager that never takes a result word again, both result slots of every core secret, W = 64, one and two cores | within the bound of the interface specification | with KEY_TIMEOUT 1,500: one core waited at most 1,327 cycles against a bound of 3,051; two cores at most 2,825 cycles against bounds of 6,059 to 6,155 (`key_out_stuck` and `key_out_stuck_mid`) | `make ci` (`make test`, `key_out_stuck`) |
 | Abort of a context at the top level, counted from the accepted CTX_CTRL.abort write, with other contexts' jobs running, fetched ahead, halted, stalled on the key port or flooding the completion path | within C + k*L of the interface specification | 40 aborts of `abort_blocked`, `abort_key` and `abort_halted` took at most 100 cycles against bounds of 8,722 to 48,014 cycles. `abort_flood` (records of the aborting context stored while every other context floods the completion path with the W channel stalled 95% of the time) took 904 to 7,553 cycles against 26,796 to 318,536, with 41 to 212 write bursts ahead of its last record against write terms of 146 to 638. `key_out_abort` (the owning context aborted while its packet is held) took 32 cycles against 6,396 (one core) and 10,488 (two cores). Every build of the top list with two or more contexts, one seed each | `make ci` (`make test`) |
-| Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.9% of lines (1,491 of 1,508), 97.3% of branches (1,144 of 1,176) | `make ci` (`make coverage`) |
+| Line and branch coverage of `rtl/`, every unit, core and top-level test of `make test` | at least 90% | 98.9% of lines (1,494 of 1,510), 97.4% of branches (1,143 of 1,174) | `make ci` (`make coverage`) |
 | Covergroup bins of the unit, core and top-level testbenches and RTL cover properties | every bin hit or excluded | 513 of 513, 1 excluded with its reason | `make ci` (`make coverage`) |
 | Mutants: one-line RTL faults drawn across the units, each caught by its test or proved equivalent, at most two waived | every row caught or proved, at most 2 waived | 63 rows: 58 caught, m01, m04, m06, m22 and m70 proved equivalent by SymbiYosys miters that `make ci` reruns, none waived | `make ci` (`make mutants`, `make mutant-proofs`) |
-| `make ci` on two cores | aim 30 minutes, at most 60 | 486 checks passed, none failed, in 31 minutes (1,854 s) on a clean clone with an empty HOME, pinned to two cores (`taskset -c 0,1`), while two synthesis runs of the whole engine ran on the other cores during its first 13 minutes | `.ci/run` |
+| `make ci` on two cores | aim 30 minutes, at most 60 | missed: 490 checks passed, none failed, in 67 minutes (4,043 s) on a clean clone with an empty HOME, pinned to two cores (`taskset -c 0,1`), while a layout ran on the other cores for its first 18 minutes (see the known issues) | `.ci/run` |
 
 The layout of each unit, with `scripts/pnr.sh UNIT` on the final RTL and
 the committed `syn/config.mk` (slacks in picoseconds, instances including
