@@ -40,8 +40,11 @@ Run time
   run of the same checks less the new register test took 31 minutes. A
   layout of ``slx_ring`` ran on the other cores of the machine during the
   first 18 minutes of the slow run, and the mutant stage alone took
-  1,120 s. The run was not repeated on an idle machine before this list
-  was written, so the cause of the difference is not known.
+  1,120 s. A second run on the otherwise idle machine reached the same
+  checks at the same pace (22 minutes to the last exhaustive W = 8 shard,
+  against 20), so the layout does not explain the overrun, and the machine
+  runs these checks about twice as slowly as the one that gave 31 minutes.
+  The test lists were not cut.
 
 Proofs not closed
 -----------------
