@@ -37,14 +37,12 @@ Run time
 
 - ``make ci`` on the final RTL and tests took 67 minutes (4,043 s) in
   ``.ci/run`` pinned to two cores, past its limit of 60 minutes. An earlier
-  run of the same checks less the new register test took 31 minutes. A
-  layout of ``slx_ring`` ran on the other cores of the machine during the
-  first 18 minutes of the slow run, and the mutant stage alone took
-  1,120 s. A second run on the otherwise idle machine reached the same
-  checks at the same pace (22 minutes to the last exhaustive W = 8 shard,
-  against 20), so the layout does not explain the overrun, and the machine
-  runs these checks about twice as slowly as the one that gave 31 minutes.
-  The test lists were not cut.
+  run of the same checks less the new register test took 31 minutes on
+  another machine. A layout of ``slx_ring`` ran on the other cores during
+  the first 18 minutes of the slow run, and the mutant stage alone took
+  1,120 s. A second run on the otherwise idle machine, not waited for to
+  its end, kept the same pace for its first 32 minutes, so the layout does
+  not explain the overrun. The test lists were not cut.
 
 Proofs not closed
 -----------------
