@@ -54,8 +54,9 @@ the canonical inverse, followed by an in-order completion record.
   delays other contexts by a bounded time and loses only its own packets.
 
 This is release 1.0 (CONFIG[31:28] reads 1). Every feature is built, every
-numeric target of the requirements is met, and every unit lays out clean on
-the final RTL with `make pnr`. Before placement the whole engine at
+numeric target of the requirements is met apart from the `make ci` run time,
+which the known issues list, and every unit lays out clean on the final RTL
+with the steps of `make pnr`. Before placement the whole engine at
 W = 1,024 meets the clock under the stock mapping with its wide adders timed
 apart, and also when mapped whole under the lighter script that the wide
 datapath needs.
